@@ -1,0 +1,58 @@
+# gatesyn synthesis of one build; run as
+#   gatesyn tools/synth.tcl TOP FILELIST OUTDIR SDC THREADS [NAME=VALUE ..]
+# with SYNTH_LIBS (macro libraries last) and SYNTH_DONT_USE in the environment.
+
+lassign $argv top file_list out_dir sdc threads
+set parameters [lrange $argv 5 end]
+
+# file lists hold sources, comments and nested -f lists, paths from the current folder
+proc list_sources {path} {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  set sources {}
+  set nested 0
+  foreach line [split $text "\n"] {
+    regsub {//.*$} $line {} line
+    regsub {^\s*#.*$} $line {} line
+    foreach word $line {
+      if {$nested} {
+        lappend sources {*}[list_sources $word]
+        set nested 0
+      } elseif {$word eq "-f"} {
+        set nested 1
+      } elseif {[string index $word 0] in {- +}} {
+        error "$path: option $word is not read by the synthesis script"
+      } else {
+        lappend sources $word
+      }
+    }
+  }
+  if {$nested} {
+    error "$path: -f without a list"
+  }
+  return $sources
+}
+
+foreach library $env(SYNTH_LIBS) {
+  read_liberty $library
+}
+set_dont_use $env(SYNTH_DONT_USE)
+set_thread_count $threads
+set_design_rules -same_polarity
+
+set read_options [list -top $top]
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
+}
+read_rtl {*}$read_options {*}[list_sources $file_list]
+
+read_sdc $sdc
+synthesize
+
+file mkdir $out_dir
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.rpt
+report_checks -path_count 10 -format end > $out_dir/endpoints.rpt
+report_checks -path_count 10 > $out_dir/paths.rpt
+report_cell_usage > $out_dir/cells.rpt
