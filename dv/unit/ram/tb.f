@@ -1,0 +1,2 @@
+-f rtl/ram.f
+dv/unit/ram/tb_ram.sv

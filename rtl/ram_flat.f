@@ -1,0 +1,2 @@
+-f rtl/ram.f
+rtl/ram/sar_ram_flat.sv

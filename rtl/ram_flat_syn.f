@@ -1,0 +1,2 @@
+-f rtl/ram_syn.f
+rtl/ram/sar_ram_flat.sv

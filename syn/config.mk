@@ -1,0 +1,24 @@
+export DESIGN_NAME = sar_ufd
+export PLATFORM = asap7
+
+SAR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# sources of a file list, nested -f lists expanded, paths from the repository root
+sar_list_words = $(shell sed -e 's#//.*##' -e 's/#.*//' $(1))
+sar_sources = $(call sar_expand,$(call sar_list_words,$(1)))
+sar_expand = $(if $(1),$(if $(filter -f,$(firstword $(1))),$(call sar_sources,$(SAR_ROOT)/$(word 2,$(1))) $(call sar_expand,$(wordlist 3,$(words $(1)),$(1))),$(SAR_ROOT)/$(firstword $(1)) $(call sar_expand,$(wordlist 2,$(words $(1)),$(1)))))
+
+export VERILOG_FILES = $(call sar_sources,$(SAR_ROOT)/rtl/sar_ufd_syn.f)
+export SDC_FILE = $(SAR_ROOT)/syn/sar_ufd.sdc
+
+# macros that the RAM tiling picks for the decoder's tables
+SAR_MACROS = fakeram7_64x21 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(SAR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SAR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# slow and fast corners; the macros have one library for both
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
