@@ -126,8 +126,8 @@ Counters and histogram
 
 Every counter is 32 bits wide and saturates at 0xFFFFFFFF. CNT_RECORDS counts every record taken
 by the master. The failure counters count failed records by cause when the master takes them.
-CNT_DROPPED counts beats taken and not stored: beats dropped while resyncing, and the beat that
-breaks a run when its index is not 0. CNT_SEQ_ERR counts sequence errors: a beat whose index is
+CNT_DROPPED counts beats taken and not stored: beats dropped while resyncing, the beat that
+breaks a run when its index is not 0, and a beat with an index other than 0 between runs. CNT_SEQ_ERR counts sequence errors: a beat whose index is
 neither 0 nor the expected one in an open run, a beat with index 0 that breaks an open run, and a
 beat with an index other than 0 between runs.
 

@@ -367,8 +367,10 @@ A beat with round index 0 always starts a new run. When it breaks an open run, t
 first and the beat waits in ingest, with tready low, until a slot is free. Any other breaking beat
 is dropped, and ingest resyncs. A resyncing ingest accepts and drops beats until a beat with the
 final-round flag has passed (it is dropped too), or until a beat with round index 0, which starts
-a run. Between runs (after a final window's last round), a beat with round index 0 starts a run
-and any other beat is a sequence error that is dropped and starts a resync.
+a run even when it carries the final-round flag. The final-round flag of the breaking beat itself
+does not end the resync that it starts. Between runs (after a final window's last round), a beat
+with round index 0 starts a run and any other beat is a sequence error that is dropped and starts a
+resync.
 
 Reset
 -----

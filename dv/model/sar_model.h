@@ -48,6 +48,7 @@ struct Record {
   int generation = 0;
   uint32_t first_round = 0;
   int rounds = 0;
+  uint64_t reserved = 0;             // bits 255:217, zero in every record
   std::array<uint32_t, 8> pack() const;
   static Record unpack(const uint32_t words[8]);
   std::string str() const;
@@ -73,6 +74,8 @@ struct WindowOut {
   int store_demand = 0;            // largest edge-store count of the specification's failure rule
   bool store_overflow = false;     // store_demand above 1,024: must fail
   int steps = 0;
+  bool peel_fault = false;         // a seed left odd with no boundary link
+  bool failed() const { return defect_overflow || peel_overflow || store_overflow; }
 };
 
 WindowOut decode_window(const WindowIn& in);
@@ -106,6 +109,64 @@ class StreamModel {
   std::string check_record(const Record& dut, bool tlast);
   int pending_records() const;                    // records expected but not yet seen
   std::string summary() const;
+
+  // counts since construction, not cleared by reset
+  uint64_t sequence_errors() const { return sequence_errors_; }
+  uint64_t dropped_beats() const { return dropped_; }
+  bool resyncing() const { return mode_ == kResync; }
+  bool run_open() const { return mode_ == kRun; }
+  int generation() const { return generation_; }
+  int mismatches() const { return mismatches_; }
+
+  // test hook: opens a run as if rounds 0 to position - 1 had arrived with no event and every
+  // window before (position / 13) - 1 had been reported; position is a nonzero multiple of 13
+  void begin_run_at(uint64_t position);
+
+ private:
+  enum Mode { kResync, kIdle, kRun };
+  struct Pending {
+    bool closing = false;
+    bool first_of_run = false;
+    bool final_window = false;
+    uint32_t first_round = 0;
+    int rounds = 0;
+    int settled = 0;               // tables written before the beat ahead of the first round
+    std::vector<Checks> events;
+  };
+  struct Hypothesis {
+    int table = 0;                 // index into tables_
+    Checks carry;                  // carry into the next window
+  };
+
+  void start_run();
+  void take_round(const Beat& beat, int settled);
+  void close_run();
+  std::string fail(const std::string& why);
+
+  Mode mode_ = kResync;
+  uint64_t position_ = 0;          // run position of the next round
+  Checks meas_;
+  std::deque<Checks> history_;
+  std::deque<int> history_settled_;
+  uint64_t history_base_ = 0;
+  int beat_settled_ = 0;           // tables_ size at the previous beat
+  uint64_t next_window_ = 0;
+  std::deque<Pending> pending_;
+
+  std::vector<Weights> tables_;    // reset table, then every write in order
+  int generation_ = 0;
+  std::vector<Hypothesis> hypotheses_;
+
+  uint64_t sequence_errors_ = 0;
+  uint64_t dropped_ = 0;
+  int records_ = 0;
+  int windows_ = 0;
+  int finals_ = 0;
+  int closings_ = 0;
+  int predicted_failures_ = 0;
+  int mismatches_ = 0;
+  int generation_changes_ = 0;
+  std::array<int, 6> failures_{};
 };
 
 }  // namespace sar
