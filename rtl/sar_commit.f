@@ -1,0 +1,1 @@
+rtl/sar_commit.sv

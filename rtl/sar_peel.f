@@ -1,0 +1,2 @@
+rtl/sar_peel_ctx.sv
+rtl/sar_peel.sv
