@@ -138,7 +138,8 @@ beat, in the specification's incident-edge order, each with its edge reference, 
 class and state. With req_expand set, sar_graph atomically turns every fresh edge (stored clear)
 into a stored edge whose remaining weight is its class weight from the active table, and clears
 frozen on every frozen edge; the response shows the states before that update, so exactly one
-requester sees an edge as fresh or frozen. Responses on one port come back in request order.
+requester sees an edge as fresh or frozen. For an edge that was fresh, the remaining field of the
+response carries the class weight it was stored with, because sar_grow keeps no weight table. Responses on one port come back in request order.
 
 The edge port reads (EDGE_READ), writes a whole state (EDGE_WRITE), or clears frozen atomically and
 returns the state before (EDGE_UNFREEZE). Every request gets one response, writes included.

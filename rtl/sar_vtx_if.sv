@@ -1,6 +1,7 @@
 // incident-edge query: one request returns all incident edges of a check vertex in one beat,
 // in ascending edge address; with expand set, fresh edges become stored with their class weight
-// and frozen edges are unfrozen, atomically, and rsp_edges shows the state before the update
+// and frozen edges are unfrozen, atomically, and rsp_edges shows the state before the update,
+// except that a fresh edge's remaining field carries the class weight it was stored with
 interface sar_vtx_if;
   import sar_pkg::*;
 
