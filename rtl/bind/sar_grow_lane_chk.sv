@@ -1,0 +1,130 @@
+module sar_grow_lane_chk
+  import sar_pkg::*;
+  import sar_grow_pkg::*;
+#(
+    parameter int unsigned INSERT_DEPTH = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic drop,
+    input logic take,
+    input logic quiet,
+
+    input logic insert_push,
+    input logic insert_pop,
+    input int unsigned insert_count,
+
+    input logic [EntryCountWidth-1:0] bump,
+    input logic [EntryCountWidth-1:0] stack,
+    input logic alloc_fail,
+    input logic overflow,
+    input logic free_push,
+    input logic alloc_pop,
+
+    input logic   link_valid,
+    input entry_t link_index,
+    input logic   read_go,
+    input entry_t read_index,
+
+    input logic uf_rsp_hit,
+    input logic uf_rsp_expected,
+    input logic edge_rsp_hit,
+    input logic edge_rsp_expected,
+    input logic write_ack,
+    input int unsigned writes
+);
+
+  int unsigned failures = 0;
+
+  a_insert_room :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop)
+      insert_push |-> insert_count < INSERT_DEPTH || insert_pop)
+  else begin
+    failures++;
+    $error("insert queue written while full");
+  end
+
+  a_insert_filled :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop)
+      insert_pop |-> insert_count != 0)
+  else begin
+    failures++;
+    $error("insert queue read while empty");
+  end
+
+  a_pool_order :
+  assert property (@(posedge clk) disable iff (!rst_n) stack <= bump && bump <= EntryCountWidth'(LaneEntries))
+  else begin
+    failures++;
+    $error("free pool: %0d entries stacked of %0d handed out", stack, bump);
+  end
+
+  a_pool_pop :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) alloc_pop |-> stack != 0)
+  else begin
+    failures++;
+    $error("free stack read while empty");
+  end
+
+  a_pool_push :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) free_push |-> stack < bump)
+  else begin
+    failures++;
+    $error("more entries freed than handed out");
+  end
+
+  a_overflow_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop) alloc_fail |=> overflow)
+  else begin
+    failures++;
+    $error("allocation failed without overflow");
+  end
+
+  a_link_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      link_valid |-> EntryCountWidth'(link_index) < bump)
+  else begin
+    failures++;
+    $error("entry %0d linked but never handed out", link_index);
+  end
+
+  a_read_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      read_go |-> EntryCountWidth'(read_index) < bump && !link_valid)
+  else begin
+    failures++;
+    $error("walk reads entry %0d, never handed out or under a write", read_index);
+  end
+
+  a_take_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop) take |-> quiet)
+  else begin
+    failures++;
+    $error("lists taken while the lane is busy");
+  end
+
+  a_uf_response_job :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop)
+      uf_rsp_hit |-> uf_rsp_expected)
+  else begin
+    failures++;
+    $error("root-table response for a job that does not wait for it");
+  end
+
+  a_edge_response_job :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop)
+      edge_rsp_hit |-> edge_rsp_expected)
+  else begin
+    failures++;
+    $error("edge response for a job that does not wait for it");
+  end
+
+  a_write_acks :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop) write_ack |-> writes != 0)
+  else begin
+    failures++;
+    $error("edge write acknowledged but none open");
+  end
+
+endmodule

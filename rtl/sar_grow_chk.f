@@ -1,0 +1,3 @@
+rtl/bind/sar_grow_chk.sv
+rtl/bind/sar_grow_lane_chk.sv
+rtl/bind/sar_grow_bind.sv
