@@ -1,0 +1,70 @@
+module sar_uf_buffer_chk
+  import sar_pkg::*;
+  import sar_uf_pkg::*;
+#(
+    parameter int unsigned DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic insert_valid,
+    input logic insert_linked,
+    input logic [DEPTH-1:0] valid,
+    input logic [DEPTH-1:0] dirty,
+    input logic [DEPTH-1:0] pending,
+    input vertex_t vertex[DEPTH],
+    input logic [DEPTH-1:0] place_winner,
+    input logic [DEPTH-1:0] place_loser,
+    input logic [DEPTH-1:0] issued,
+    input logic [DEPTH-1:0] landed
+);
+
+  logic duplicate;
+  logic flush_q;
+
+  logic [DEPTH-1:0] issued_q;
+
+  always_ff @(posedge clk) begin
+    flush_q  <= flush;
+    issued_q <= issued;
+  end
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = i + 1; j < DEPTH; j++) begin
+        duplicate = duplicate | (valid[i] && valid[j] && vertex[i] == vertex[j]);
+      end
+    end
+  end
+
+  a_one_entry_a_vertex :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
+  else $error("two buffer entries for one vertex");
+
+  a_winner_placed :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) insert_valid |-> $onehot(
+      place_winner
+  ))
+  else $error("no room for a committed record");
+
+  a_loser_placed :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      insert_valid && insert_linked |-> $onehot(
+      place_loser
+  ) && (place_loser & place_winner) == '0)
+  else $error("no room for a linked record");
+
+  a_issue_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n) (issued & ~(valid & dirty & ~pending)) == '0)
+  else $error("write-back of an entry that is clean or in flight");
+
+  a_land_pending :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (landed & ~pending) == '0)
+  else $error("write-back landed for no entry in flight");
+
+  a_pending_lands :
+  assert property (@(posedge clk) disable iff (!rst_n || flush || flush_q)
+      |issued |=> landed == issued_q)
+  else $error("write-back did not land one cycle after issue");
+endmodule

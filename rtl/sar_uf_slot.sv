@@ -1,0 +1,152 @@
+module sar_uf_slot
+  import sar_pkg::*;
+  import sar_uf_pkg::*;
+#(
+    parameter int unsigned BUFFER_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    input logic start,
+    input vertex_t start_vertex,
+    input logic start_own,
+    input logic finish,
+
+    input logic [BUFFER_DEPTH-1:0] buffer_valid,
+    input vertex_t buffer_vertex[BUFFER_DEPTH],
+    input uf_rec_t buffer_rec[BUFFER_DEPTH],
+    input uf_update_t update,
+
+    input logic grant,
+    input logic result_valid,
+    input uf_rec_t result_rec,
+
+    output logic request,
+    output vertex_t vertex,
+    output logic done,
+    output held_t held,
+    output uf_rec_t self_rec,
+    output logic busy
+);
+
+  slot_state_e state_q;
+  slot_state_e state_d;
+  vertex_t vertex_q;
+  vertex_t vertex_d;
+  uf_rec_t rec_q;
+  uf_rec_t rec_d;
+  uf_rec_t self_q;
+  uf_rec_t self_d;
+  logic first_q;
+  logic first_d;
+  logic own_q;
+
+  logic [BUFFER_DEPTH-1:0] lookup_hit;
+  uf_rec_t lookup_rec;
+  logic record_valid;
+  uf_rec_t record;
+  held_t current;
+
+  // forwarding lookup
+  always_comb begin
+    lookup_rec = '0;
+    for (int i = 0; i < BUFFER_DEPTH; i++) begin
+      lookup_hit[i] = buffer_valid[i] && buffer_vertex[i] == vertex_q;
+      if (lookup_hit[i]) begin
+        lookup_rec = lookup_rec | buffer_rec[i];
+      end
+    end
+  end
+
+  assign current = snoop('{vertex: vertex_q, rec: rec_q}, update, !own_q);
+
+  // one hop
+  always_comb begin
+    record_valid = 1'b0;
+    record = result_rec;
+    if (state_q == SLOT_LOOKUP && |lookup_hit) begin
+      record_valid = 1'b1;
+      record = lookup_rec;
+    end else if (state_q == SLOT_WAIT && result_valid) begin
+      record_valid = 1'b1;
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+    vertex_d = vertex_q;
+    rec_d = rec_q;
+    self_d = self_q;
+    first_d = first_q;
+
+    unique case (state_q)
+      SLOT_LOOKUP: begin
+        if (!(|lookup_hit)) begin
+          state_d = SLOT_REQUEST;
+        end
+      end
+      SLOT_REQUEST: begin
+        if (grant) begin
+          state_d = SLOT_WAIT;
+        end
+      end
+      SLOT_DONE: begin
+        vertex_d = current.vertex;
+        rec_d = current.rec;
+      end
+      default: ;
+    endcase
+
+    if (record_valid) begin
+      first_d = 1'b0;
+      if (first_q) begin
+        self_d = record;
+      end
+      if (own_q || record.parent == vertex_q) begin
+        state_d = SLOT_DONE;
+        rec_d   = record;
+      end else begin
+        state_d  = SLOT_LOOKUP;
+        vertex_d = record.parent;
+      end
+    end
+
+    if (finish) begin
+      state_d = SLOT_IDLE;
+    end
+    if (start) begin
+      state_d  = SLOT_LOOKUP;
+      vertex_d = start_vertex;
+      first_d  = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state_q <= SLOT_IDLE;
+      first_q <= 1'b0;
+      own_q   <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      first_q <= first_d;
+      if (start) begin
+        own_q <= start_own;
+      end
+    end
+  end
+
+  // data, qualified by the state
+  always_ff @(posedge clk) begin
+    vertex_q <= vertex_d;
+    rec_q <= rec_d;
+    self_q <= self_d;
+  end
+
+  assign request = state_q == SLOT_REQUEST;
+  assign vertex = vertex_q;
+  assign done = state_q == SLOT_DONE;
+  assign held = current;
+  assign self_rec = self_q;
+  assign busy = state_q != SLOT_IDLE;
+endmodule
