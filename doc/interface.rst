@@ -143,7 +143,8 @@ Budget and weights
 A write to BUDGET or WEIGHTS updates the shadow register and marks it pending. The next window
 opening copies every pending shadow register into the active one. A new weight table increments
 the table generation. BUDGET writes below 32 store 32, because 32 cycles is the abort latency. The
-value is checked after the byte strobes are applied.
+value is checked after the byte strobes are applied. A write whose strobes select none of the
+register's bytes changes nothing and marks nothing pending.
 
 Where requests meet
 ===================

@@ -301,8 +301,9 @@ since its budget start, it is aborted, and it ends no later than its budget afte
 
 A window's latency is the number of cycles from the acceptance of its last round to the acceptance
 of its record on the output, saturating at 65,535. It includes any wait for the previous window or
-for the output. Last-round times wait in a five-entry queue: three windows can hold slots with
-their last round accepted while two records wait in the output queue.
+for the output. A beat is accepted when the port takes it, also when it then waits in ingest for a
+slot. Last-round times wait in a six-entry queue: three windows can hold slots with their last
+round accepted while two records wait in the output queue, and one more beat can wait for a slot.
 
 Phases
 ------
@@ -358,10 +359,12 @@ Let L be the last round accepted in the run. The windows of the run whose last r
 accepted (13n + 25 <= L) finish normally. The carry of each of them goes to the next of them, and
 the last of them hands on no carry. The closing window reports the rounds that no such window
 commits, from 13N + 13 to L where N is the last such window (from 0 to L when there is none), in
-one failed record with cause sequence, the final flag clear and tlast set. It releases every slot
+one failed record with cause sequence, the final flag clear and tlast set. The cause is sequence
+also when the window that becomes the closing window had already failed. It releases every slot
 of the run. A window that is open but not ready when the error arrives, healthy or already failed,
 becomes the closing window: it is aborted and cleared, it uses its record reservation, and it ends
-at once. Otherwise the closing window opens after the last ready window ends, like any window.
+at once. Otherwise the closing window opens after the last ready window ends, like any window,
+and its opening applies pending registers like any other.
 
 A beat with round index 0 always starts a new run. When it breaks an open run, that run is closed
 first and the beat waits in ingest, with tready low, until a slot is free. Any other breaking beat

@@ -43,7 +43,7 @@ package sar_pkg;
   localparam int unsigned Contexts = 4;
   localparam int unsigned SlotCount = 3;
   localparam int unsigned QueueDepth = 2;
-  localparam int unsigned StampDepth = 5;
+  localparam int unsigned StampDepth = 6;
   localparam int unsigned HistBins = 16;
 
   // budget

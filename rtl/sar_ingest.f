@@ -1,0 +1,10 @@
+-f rtl/ram.f
+rtl/sar_pkg.sv
+rtl/sar_ctrl_if.sv
+rtl/sar_win_if.sv
+rtl/sar_csr_if.sv
+rtl/sar_defect_if.sv
+rtl/sar_seedrd_if.sv
+rtl/sar_carry_if.sv
+rtl/sar_ingest_extract.sv
+rtl/sar_ingest.sv
