@@ -126,6 +126,12 @@ UF_CLAIM  finds a's root and sets its claim bit; was_claimed tells whether it wa
 UF_PEEL   updates a's own reached and residual bits as req_peel says; self_a is the record before
 ========= ==========================================================================================
 
+A find takes one hop per pass through its bank. Once it reaches the root it rewrites the parent
+of its starting vertex to that root with a low-priority write, which only ever touches a non-root
+record. Union by size keeps every path at most 11 hops long, so the starting vertex is the only
+one rewritten. Compression writes are hints: a write still queued when growth ends is dropped,
+and uf_idle stays low until it is gone.
+
 Every operation is atomic with respect to every other operation on the same records. uf_idle is
 high when no request, hop, compression write or union is in flight. clear makes every record read
 as a fresh singleton (parent itself, size 1, every flag 0) in one cycle.
