@@ -148,7 +148,10 @@ requester sees an edge as fresh or frozen. For an edge that was fresh, the remai
 response carries the class weight it was stored with, because sar_grow keeps no weight table. Responses on one port come back in request order.
 
 The edge port reads (EDGE_READ), writes a whole state (EDGE_WRITE), or clears frozen atomically and
-returns the state before (EDGE_UNFREEZE). Every request gets one response, writes included.
+returns the state before (EDGE_UNFREEZE). Every request gets one response, writes included, and
+the response always carries the state before the request. An incident-edge response marks an edge
+to the boundary with other_boundary and gives the coordinate (26, 0, 0) as its other endpoint,
+whose dense index is the boundary vertex.
 
 Correction edges and carry (sar_corr_if, sar_carry_if)
 ======================================================

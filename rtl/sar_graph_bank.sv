@@ -1,0 +1,212 @@
+module sar_graph_bank
+  import sar_pkg::*;
+  import sar_graph_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic clear,
+    input weight_table_t weights,
+
+    input logic issue_valid,
+    input logic issue_vertex,
+    input bank_addr_t issue_addr,
+    input logic issue_expand,
+    input logic [IncidentSlots-1:0] issue_slot_hit,
+    input pos_t issue_slot_pos[IncidentSlots],
+    input edge_class_t issue_slot_class[IncidentSlots],
+    input edge_op_e issue_op,
+    input pos_t issue_pos,
+    input edge_state_t issue_wdata,
+
+    output edge_state_t slot_state[IncidentSlots],
+    output edge_state_t lane_state,
+
+    output logic write_busy,
+    output logic active
+);
+
+  sar_ram_if #(
+      .WIDTH(WordWidth),
+      .DEPTH(BankDepth)
+  ) ram ();
+
+  logic [BankDepth-1:0] word_valid_q;
+
+  // data stage
+  logic data_valid_q;
+  logic data_vertex_q;
+  bank_addr_t data_addr_q;
+  logic data_expand_q;
+  logic [IncidentSlots-1:0] data_slot_hit_q;
+  pos_t data_slot_pos_q[IncidentSlots];
+  edge_class_t data_slot_class_q[IncidentSlots];
+  edge_op_e data_op_q;
+  pos_t data_pos_q;
+  edge_state_t data_wdata_q;
+  logic data_word_valid_q;
+
+  // write-back stage
+  logic wb_valid_q;
+  bank_addr_t wb_addr_q;
+  word_t wb_word_q;
+
+  logic forward;
+  word_t old_word;
+  word_t new_word;
+  logic [WordSlots-1:0] changed;
+  logic [WordSlots-1:0] expand_hit;
+  weight_t expand_weight[WordSlots];
+  weight_t slot_weight[IncidentSlots];
+
+  // port
+  assign ram.req = issue_valid || wb_valid_q;
+  assign ram.we = wb_valid_q;
+  assign ram.addr = wb_valid_q ? wb_addr_q : issue_addr;
+  assign ram.wdata = wb_word_q;
+
+  sar_ram_sp #(
+      .WIDTH(WordWidth),
+      .DEPTH(BankDepth)
+  ) u_ram (
+      .clk (clk),
+      .port(ram.mem)
+  );
+
+  // valid bits
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      word_valid_q <= '0;
+    end else if (wb_valid_q) begin
+      word_valid_q[wb_addr_q] <= 1'b1;
+    end
+  end
+
+  // issue to data stage
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      data_valid_q <= 1'b0;
+    end else begin
+      data_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      data_vertex_q <= issue_vertex;
+      data_addr_q <= issue_addr;
+      data_expand_q <= issue_expand;
+      data_slot_hit_q <= issue_slot_hit;
+      data_slot_pos_q <= issue_slot_pos;
+      data_slot_class_q <= issue_slot_class;
+      data_op_q <= issue_op;
+      data_pos_q <= issue_pos;
+      data_wdata_q <= issue_wdata;
+      data_word_valid_q <= word_valid_q[issue_addr];
+    end
+  end
+
+  // The word read right after a read-modify-write of the same word is stale, because the write
+  // lands one cycle later. It is replaced by the word being written.
+  assign forward = wb_valid_q && wb_addr_q == data_addr_q;
+
+  always_comb begin
+    if (forward) begin
+      old_word = wb_word_q;
+    end else if (data_word_valid_q) begin
+      old_word = ram.rdata;
+    end else begin
+      old_word = '0;
+    end
+  end
+
+  // class weights of the expanded slots
+  always_comb begin
+    for (int unsigned k = 0; k < IncidentSlots; k++) begin
+      slot_weight[k] = weights[data_slot_class_q[k]*WeightWidth+:WeightWidth];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < WordSlots; p++) begin
+      expand_hit[p] = 1'b0;
+      expand_weight[p] = '0;
+      for (int unsigned k = 0; k < IncidentSlots; k++) begin
+        if (data_slot_hit_q[k] && data_slot_pos_q[k] == pos_t'(p)) begin
+          expand_hit[p] = 1'b1;
+          expand_weight[p] = expand_weight[p] | slot_weight[k];
+        end
+      end
+    end
+  end
+
+  // modify
+  always_comb begin
+    edge_state_t state;
+
+    for (int unsigned p = 0; p < WordSlots; p++) begin
+      state = old_word[p*StateWidth+:StateWidth];
+      changed[p] = 1'b0;
+      if (data_vertex_q) begin
+        if (data_expand_q && expand_hit[p]) begin
+          changed[p] = !state.stored || state.frozen;
+          if (!state.stored) begin
+            state.stored = 1'b1;
+            state.remaining = expand_weight[p];
+          end
+          state.frozen = 1'b0;
+        end
+      end else if (data_pos_q == pos_t'(p)) begin
+        if (data_op_q == EDGE_WRITE) begin
+          changed[p] = 1'b1;
+          state = data_wdata_q;
+        end else if (data_op_q == EDGE_UNFREEZE) begin
+          changed[p]   = state.frozen;
+          state.frozen = 1'b0;
+        end
+      end
+      new_word[p*StateWidth+:StateWidth] = state;
+    end
+  end
+
+  // results: the state before the update, with a fresh edge's stored weight
+  always_comb begin
+    edge_state_t prior;
+    edge_state_t updated;
+
+    for (int unsigned k = 0; k < IncidentSlots; k++) begin
+      prior   = old_word[data_slot_pos_q[k]*StateWidth+:StateWidth];
+      updated = new_word[data_slot_pos_q[k]*StateWidth+:StateWidth];
+      if (data_expand_q && !prior.stored) begin
+        prior.remaining = updated.remaining;
+      end
+      if (data_valid_q && data_vertex_q && data_slot_hit_q[k]) begin
+        slot_state[k] = prior;
+      end else begin
+        slot_state[k] = '0;
+      end
+    end
+  end
+
+  assign lane_state = old_word[data_pos_q*StateWidth+:StateWidth];
+
+  // write-back
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= data_valid_q && changed != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid_q) begin
+      wb_addr_q <= data_addr_q;
+      wb_word_q <= new_word;
+    end
+  end
+
+  assign write_busy = wb_valid_q;
+  assign active = data_valid_q || wb_valid_q;
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/bind/sar_graph_chk.sv
+rtl/bind/sar_graph_bind.sv
