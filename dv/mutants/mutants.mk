@@ -1,0 +1,11 @@
+# units whose rows run in the mutants check
+MUTANT_UNITS := sar_ingest sar_seq sar_csr sar_graph sar_grow sar_uf sar_peel sar_commit
+MUTANT_JOBS ?= $(NPROC)
+MUTANT_LIMIT ?= 600
+
+.PHONY: mutants mutants-draw
+mutants:
+	@$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)' --jobs $(MUTANT_JOBS) --limit $(MUTANT_LIMIT)
+
+mutants-draw:
+	@$(PYTHON) dv/mutants/draw.py
