@@ -7,5 +7,6 @@ rtl/sar_uf_if.sv
 -f rtl/ram.f
 rtl/sar_grow_pkg.sv
 rtl/sar_grow_spread.sv
+rtl/sar_grow_walk.sv
 rtl/sar_grow_lane.sv
 rtl/sar_grow.sv

@@ -17,6 +17,8 @@ module sar_grow
   localparam int unsigned SeedCountWidth = 6;
   localparam int unsigned ChangeWidth = 6;
   localparam tag_t SeedTag = tag_t'(1 << TagOwnBit);
+  localparam int unsigned SeedTags = 8;
+  localparam int unsigned SeedTagWidth = $clog2(SeedTags);
 
   typedef enum logic [3:0] {
     GROW_IDLE   = 4'd0,
@@ -34,6 +36,7 @@ module sar_grow
 
   grow_state_e state_q;
   logic halted_q;
+  logic aborted_q;
   logic drop;
   logic failed;
 
@@ -85,6 +88,9 @@ module sar_grow
   logic seed_uf_fire;
   logic seed_query_fire;
   logic [Lanes-1:0] seed_rsp;
+  logic [SeedTags-1:0] seed_open_q[Lanes];
+  logic [SeedTagWidth-1:0] seed_next_q[Lanes];
+  logic [Lanes-1:0] seed_room;
   logic signed [DeltaWidth-1:0] seed_delta_q[Lanes];
   logic defect_take;
 
@@ -98,7 +104,9 @@ module sar_grow
   tag_t query_tag_q;
   logic spread_busy;
 
-  assign drop = ctrl.abort || halted_q;
+  // A failure of this unit only stops its steps and seeding. Requests already presented stay
+  // valid until the abort, because the other units hold them to the handshake until then.
+  assign drop = ctrl.abort || aborted_q;
   assign failed = lane_overflow != '0;
   assign lanes_busy = lane_busy != '0;
 
@@ -149,16 +157,35 @@ module sar_grow
     );
 
     // a seed borrows the root-table lane while the lane itself is quiet
+    assign seed_room[i] = !seed_open_q[i][seed_next_q[i]];
     assign seed_on_lane[i] = seed_uf_todo_q && seed_lane_q == LaneWidth'(i) &&
-        !lane_uf_valid[i] && !drop;
+        !lane_uf_valid[i] && seed_room[i] && !drop;
     assign uf.req_valid[i] = lane_uf_valid[i] || seed_on_lane[i];
     assign uf.req_op[i] = lane_uf_valid[i] ? lane_uf_op[i] : UF_SEED;
     assign uf.req_a[i] = lane_uf_valid[i] ? lane_uf_a[i] : seed_dense_q;
     assign uf.req_b[i] = lane_uf_valid[i] ? lane_uf_b[i] : seed_dense_q;
-    assign uf.req_tag[i] = lane_uf_valid[i] ? lane_uf_tag[i] : SeedTag;
+    assign uf.req_tag[i] = lane_uf_valid[i] ? lane_uf_tag[i] : SeedTag | tag_t'(seed_next_q[i]);
     assign uf.req_peel[i] = '0;
     assign lane_uf_ready[i] = uf.req_ready[i];
     assign seed_rsp[i] = uf.rsp_valid[i] && uf.rsp_tag[i][TagOwnBit] && !drop;
+
+    // Seed responses come back in any order, so every open seed of a lane has a tag of its own.
+    // The next tag is taken in turn and only when its last seed has answered, which keeps the
+    // tag of a waiting request stable.
+    always_ff @(posedge clk) begin
+      if (!rst_n || ctrl.clear || drop) begin
+        seed_open_q[i] <= '0;
+        seed_next_q[i] <= '0;
+      end else begin
+        if (seed_rsp[i]) begin
+          seed_open_q[i][uf.rsp_tag[i][SeedTagWidth-1:0]] <= 1'b0;
+        end
+        if (seed_on_lane[i] && uf.req_ready[i]) begin
+          seed_open_q[i][seed_next_q[i]] <= 1'b1;
+          seed_next_q[i] <= seed_next_q[i] + 1'b1;
+        end
+      end
+    end
   end
 
   // new candidates from expansion queries
@@ -225,7 +252,7 @@ module sar_grow
 
   // seeding
   assign defects.ready = ctrl.phase == PHASE_SEED && (halted_q || !seed_valid_q);
-  assign defect_take   = defects.valid && defects.ready && !drop;
+  assign defect_take   = defects.valid && defects.ready && !halted_q && !drop;
   assign seed_uf_fire  = (seed_on_lane & uf.req_ready) != '0;
 
   always_ff @(posedge clk) begin
@@ -319,6 +346,14 @@ module sar_grow
   end
 
   // steps
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl.clear) begin
+      aborted_q <= 1'b0;
+    end else if (ctrl.abort) begin
+      aborted_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl.clear) begin
       state_q <= GROW_IDLE;

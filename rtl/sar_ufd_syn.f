@@ -14,6 +14,7 @@ rtl/sar_graph_lane.sv
 rtl/sar_graph_vtx.sv
 rtl/sar_graph.sv
 rtl/sar_grow_spread.sv
+rtl/sar_grow_walk.sv
 rtl/sar_grow_lane.sv
 rtl/sar_grow.sv
 rtl/sar_uf_slot.sv

@@ -41,6 +41,8 @@ module sar_graph_chk
   localparam int unsigned EdgeInFlight = 4;
   localparam int unsigned IdleAfterAbort = 16;
 
+  int unsigned failures = 0;
+
   // port 0 of the vertex side is grow, port 1 peel; edge ports 0 to 3 are grow, 4 is peel
   typedef struct packed {
     tag_t tag;
@@ -83,7 +85,10 @@ module sar_graph_chk
     a_vtx_hold :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
         vtx_req_valid[p] && !vtx_req_ready[p] |=> vtx_req_valid[p])
-    else $error("vertex port %0d dropped a waiting request", p);
+    else begin
+      failures++;
+      $error("vertex port %0d dropped a waiting request", p);
+    end
 
     a_vtx_stable :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -95,7 +100,10 @@ module sar_graph_chk
     ) && $stable(
         tag
     ))
-    else $error("vertex port %0d changed a waiting request", p);
+    else begin
+      failures++;
+      $error("vertex port %0d changed a waiting request", p);
+    end
 
     a_vtx_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -103,26 +111,41 @@ module sar_graph_chk
     ) && !$isunknown(
         vtx_rsp_valid[p]
     ))
-    else $error("vertex port %0d handshake unknown", p);
+    else begin
+      failures++;
+      $error("vertex port %0d handshake unknown", p);
+    end
 
     a_vtx_vertex_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         vtx_req_valid[p] && vtx_req_ready[p] |->
         vertex.row < 4'd14 && vertex.slot < 3'd6 && vertex.round < 5'(WindowRounds))
-    else $error("vertex port %0d took a vertex off the lattice", p);
+    else begin
+      failures++;
+      $error("vertex port %0d took a vertex off the lattice", p);
+    end
 
     a_vtx_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) vtx_count[p] <= VertexInFlight)
-    else $error("vertex port %0d holds %0d queries", p, vtx_count[p]);
+    else begin
+      failures++;
+      $error("vertex port %0d holds %0d queries", p, vtx_count[p]);
+    end
   end
 
   a_grow_vtx_phase :
   assert property (@(posedge clk) disable iff (!rst_n) vtx_req_ready[0] |-> serve_grow)
-  else $error("grow vertex port ready outside SEED and GROW");
+  else begin
+    failures++;
+    $error("grow vertex port ready outside SEED and GROW");
+  end
 
   a_peel_vtx_phase :
   assert property (@(posedge clk) disable iff (!rst_n) vtx_req_ready[1] |-> serve_peel)
-  else $error("peel vertex port ready outside PEEL");
+  else begin
+    failures++;
+    $error("peel vertex port ready outside PEEL");
+  end
 
   for (genvar p = 0; p <= Lanes; p++) begin : g_edge_port
     edge_op_e op;
@@ -139,12 +162,18 @@ module sar_graph_chk
 
     a_edge_rdata_known :
     assert property (@(posedge clk) disable iff (!rst_n) edge_rsp_valid[p] |-> !$isunknown(rdata))
-    else $error("edge port %0d returned unknown state", p);
+    else begin
+      failures++;
+      $error("edge port %0d returned unknown state", p);
+    end
 
     a_edge_hold :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
         edge_req_valid[p] && !edge_req_ready[p] |=> edge_req_valid[p])
-    else $error("edge port %0d dropped a waiting request", p);
+    else begin
+      failures++;
+      $error("edge port %0d dropped a waiting request", p);
+    end
 
     a_edge_stable :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -158,7 +187,10 @@ module sar_graph_chk
     ) && $stable(
         tag
     ))
-    else $error("edge port %0d changed a waiting request", p);
+    else begin
+      failures++;
+      $error("edge port %0d changed a waiting request", p);
+    end
 
     a_edge_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -166,27 +198,42 @@ module sar_graph_chk
     ) && !$isunknown(
         edge_rsp_valid[p]
     ))
-    else $error("edge port %0d handshake unknown", p);
+    else begin
+      failures++;
+      $error("edge port %0d handshake unknown", p);
+    end
 
     a_edge_op :
     assert property (@(posedge clk) disable iff (!rst_n)
         edge_req_valid[p] && edge_req_ready[p] |->
         op inside {EDGE_READ, EDGE_WRITE, EDGE_UNFREEZE} && edge_ref.round < 5'(WindowRounds) &&
         edge_ref.kind != 2'd3)
-    else $error("edge port %0d took a malformed request", p);
+    else begin
+      failures++;
+      $error("edge port %0d took a malformed request", p);
+    end
 
     a_edge_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) edge_count[p] <= EdgeInFlight)
-    else $error("edge port %0d holds %0d requests", p, edge_count[p]);
+    else begin
+      failures++;
+      $error("edge port %0d holds %0d requests", p, edge_count[p]);
+    end
 
     if (p < Lanes) begin : g_grow
       a_edge_phase :
       assert property (@(posedge clk) disable iff (!rst_n) edge_req_ready[p] |-> serve_grow)
-      else $error("grow edge port %0d ready outside SEED and GROW", p);
+      else begin
+        failures++;
+        $error("grow edge port %0d ready outside SEED and GROW", p);
+      end
     end else begin : g_peel
       a_edge_phase :
       assert property (@(posedge clk) disable iff (!rst_n) edge_req_ready[p] |-> serve_peel)
-      else $error("peel edge port ready outside PEEL");
+      else begin
+        failures++;
+        $error("peel edge port ready outside PEEL");
+      end
     end
   end
 
@@ -205,23 +252,38 @@ module sar_graph_chk
 
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0)
-  else $error("grant without request");
+  else begin
+    failures++;
+    $error("grant without request");
+  end
 
   a_grant_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) !granted_overlap)
-  else $error("one bank granted twice");
+  else begin
+    failures++;
+    $error("one bank granted twice");
+  end
 
   a_grant_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) (granted_banks & write_busy) == '0)
-  else $error("bank read granted during its write-back");
+  else begin
+    failures++;
+    $error("bank read granted during its write-back");
+  end
 
   a_issue_matches_grant :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid == granted_banks)
-  else $error("bank issue does not follow the grants");
+  else begin
+    failures++;
+    $error("bank issue does not follow the grants");
+  end
 
   a_no_grant_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> grant == '0)
-  else $error("grant during abort or clear");
+  else begin
+    failures++;
+    $error("grant during abort or clear");
+  end
 
   // idle and abort
   a_idle_empty :
@@ -229,18 +291,27 @@ module sar_graph_chk
       graph_idle |-> vtx_count[0] == 0 && vtx_count[1] == 0 &&
       edge_count[0] == 0 && edge_count[1] == 0 && edge_count[2] == 0 && edge_count[3] == 0 &&
       edge_count[4] == 0 && write_busy == '0)
-  else $error("graph_idle with work in flight");
+  else begin
+    failures++;
+    $error("graph_idle with work in flight");
+  end
 
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> ##[1:IdleAfterAbort] graph_idle)
-  else $error("graph_idle not reached within %0d cycles of abort", IdleAfterAbort);
+  else begin
+    failures++;
+    $error("graph_idle not reached within %0d cycles of abort", IdleAfterAbort);
+  end
 
   a_no_write_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) dropped |-> write_busy == '0)
-  else $error("edge-state write after abort");
+  else begin
+    failures++;
+    $error("edge-state write after abort");
+  end
 
   // in-order responses, and each fresh edge handed to one expand only
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     vtx_entry_t  vtx_head;
     edge_entry_t edge_head;
     edge_addr_t  address;
@@ -261,15 +332,19 @@ module sar_graph_chk
         if (vtx_rsp_valid[p]) begin
           a_vtx_response_expected :
           assert (vtx_queue[p].size() > 0)
-          else $error("vertex port %0d response without a request", p);
+          else begin
+            failures++;
+            $error("vertex port %0d response without a request", p);
+          end
           if (vtx_queue[p].size() > 0) begin
             vtx_head = vtx_queue[p].pop_front();
             a_vtx_response_order :
             assert (vtx_head.tag == vtx_rsp_tag[p])
-            else
-              $error(
-                  "vertex port %0d response tag %0d, expected %0d", p, vtx_rsp_tag[p], vtx_head.tag
-              );
+            else begin
+              failures++;
+              $error("vertex port %0d response tag %0d, expected %0d", p, vtx_rsp_tag[p],
+                     vtx_head.tag);
+            end
             for (int unsigned k = 0; k < IncidentSlots; k++) begin
               incident_t slot;
               slot = (p == 0) ? grow_rsp_edges[k] : peel_rsp_edges[k];
@@ -277,7 +352,10 @@ module sar_graph_chk
                 address = edge_addr(slot.edge_ref);
                 a_fresh_once :
                 assert (!fresh_taken[address])
-                else $error("edge %0d handed out fresh twice", address);
+                else begin
+                  failures++;
+                  $error("edge %0d handed out fresh twice", address);
+                end
                 fresh_taken[address] <= 1'b1;
               end
             end
@@ -292,15 +370,19 @@ module sar_graph_chk
         if (edge_rsp_valid[p]) begin
           a_edge_response_expected :
           assert (edge_queue[p].size() > 0)
-          else $error("edge port %0d response without a request", p);
+          else begin
+            failures++;
+            $error("edge port %0d response without a request", p);
+          end
           if (edge_queue[p].size() > 0) begin
             edge_head = edge_queue[p].pop_front();
             a_edge_response_order :
             assert (edge_head.tag == edge_rsp_tag[p])
-            else
-              $error(
-                  "edge port %0d response tag %0d, expected %0d", p, edge_rsp_tag[p], edge_head.tag
-              );
+            else begin
+              failures++;
+              $error("edge port %0d response tag %0d, expected %0d", p, edge_rsp_tag[p],
+                     edge_head.tag);
+            end
             if (edge_head.op == EDGE_WRITE) begin
               fresh_taken[edge_addr(edge_head.edge_ref)] <= edge_head.wdata.stored;
             end

@@ -2,6 +2,7 @@ bind sar_grow sar_grow_chk u_grow_chk (
     .clk(clk),
     .rst_n(rst_n),
     .drop(drop),
+    .halted(halted_q),
     .phase(ctrl.phase),
     .grow_start(ctrl.grow_start),
     .abort(ctrl.abort),
@@ -40,16 +41,16 @@ bind sar_grow sar_grow_chk u_grow_chk (
     .step_search(state_q == GROW_EXPAND || state_q == GROW_SORT),
     .step_unite(state_q == GROW_UNITE),
     .lane_bump({
-      g_lane[3].u_lane.bump_q,
-      g_lane[2].u_lane.bump_q,
-      g_lane[1].u_lane.bump_q,
-      g_lane[0].u_lane.bump_q
+      g_lane[3].u_lane.u_walk.bump_q,
+      g_lane[2].u_lane.u_walk.bump_q,
+      g_lane[1].u_lane.u_walk.bump_q,
+      g_lane[0].u_lane.u_walk.bump_q
     }),
     .lane_stack({
-      g_lane[3].u_lane.stack_q,
-      g_lane[2].u_lane.stack_q,
-      g_lane[1].u_lane.stack_q,
-      g_lane[0].u_lane.stack_q
+      g_lane[3].u_lane.u_walk.stack_q,
+      g_lane[2].u_lane.u_walk.stack_q,
+      g_lane[1].u_lane.u_walk.stack_q,
+      g_lane[0].u_lane.u_walk.stack_q
     }),
     .active_count(active_q),
     .alloc_fail({
@@ -68,21 +69,12 @@ bind sar_grow_lane sar_grow_lane_chk #(
     .clear(clear),
     .drop(drop),
     .take(take),
-    .quiet(walk_todo_q == '0 && walk_done && !read_valid_q && !arm_valid_q &&
-           job_free == '1 && !link_valid_q && insert_count_q == '0 && writes_q == '0),
+    .quiet(!walk_busy && job_free == '1 && insert_count_q == '0 && writes_q == '0),
     .insert_push(insert_push),
     .insert_pop(insert_pop),
     .insert_count(int'(insert_count_q)),
-    .bump(bump_q),
-    .stack(stack_q),
     .alloc_fail(alloc_fail),
     .overflow(overflow),
-    .free_push(retire_free),
-    .alloc_pop(alloc_stack),
-    .link_valid(link_valid_q),
-    .link_index(link_index),
-    .read_go(read_go),
-    .read_index(walk_ptr_q[read_side]),
     .uf_rsp_hit(uf_rsp_hit),
     .uf_rsp_expected(job_q[uf_rsp_job].busy &&
                      (uf_rsp_which ? job_q[uf_rsp_job].wait_b : job_q[uf_rsp_job].wait_a)),
@@ -90,4 +82,18 @@ bind sar_grow_lane sar_grow_lane_chk #(
     .edge_rsp_expected(job_q[edge_rsp_job].busy && job_q[edge_rsp_job].wait_unfreeze),
     .write_ack(edge_rsp_valid && edge_rsp_tag[TagOwnBit]),
     .writes(int'(writes_q))
+);
+
+bind sar_grow_walk sar_grow_walk_chk u_walk_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .bump(bump_q),
+    .stack(stack_q),
+    .free_push(retire_free),
+    .alloc_pop(alloc_stack),
+    .link_valid(link_valid_q),
+    .link_index(link_index),
+    .read_go(read_go),
+    .read_index(walk_ptr_q[read_side])
 );

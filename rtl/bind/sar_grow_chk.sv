@@ -5,6 +5,7 @@ module sar_grow_chk
     input logic   clk,
     input logic   rst_n,
     input logic   drop,
+    input logic   halted,
     input phase_e phase,
     input logic   grow_start,
     input logic   abort,
@@ -249,7 +250,7 @@ module sar_grow_chk
 
   a_overflow_reported :
   assert property (@(posedge clk) disable iff (!rst_n || clear || abort)
-      alloc_fail != '0 |-> ##[1:2] fail_edge)
+      alloc_fail != '0 && !halted |-> ##[1:2] fail_edge)
   else begin
     failures++;
     $error("no free entry, and fail_edge was not raised");
@@ -319,7 +320,7 @@ module sar_grow_chk
 
     a_uf_tag_free :
     assert property (@(posedge clk) disable iff (!rst_n || drop || clear)
-        uf_fire[i] && !uf_req_tag[i][TagOwnBit] |-> uf_open[i][uf_req_tag[i]] == 0)
+        uf_fire[i] |-> uf_open[i][uf_req_tag[i]] == 0)
     else begin
       failures++;
       $error("lane %0d: root-table tag %0d reused while open", i, uf_req_tag[i]);

@@ -15,17 +15,8 @@ module sar_grow_lane_chk
     input logic insert_pop,
     input int unsigned insert_count,
 
-    input logic [EntryCountWidth-1:0] bump,
-    input logic [EntryCountWidth-1:0] stack,
     input logic alloc_fail,
     input logic overflow,
-    input logic free_push,
-    input logic alloc_pop,
-
-    input logic   link_valid,
-    input entry_t link_index,
-    input logic   read_go,
-    input entry_t read_index,
 
     input logic uf_rsp_hit,
     input logic uf_rsp_expected,
@@ -53,48 +44,11 @@ module sar_grow_lane_chk
     $error("insert queue read while empty");
   end
 
-  a_pool_order :
-  assert property (@(posedge clk) disable iff (!rst_n) stack <= bump && bump <= EntryCountWidth'(LaneEntries))
-  else begin
-    failures++;
-    $error("free pool: %0d entries stacked of %0d handed out", stack, bump);
-  end
-
-  a_pool_pop :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) alloc_pop |-> stack != 0)
-  else begin
-    failures++;
-    $error("free stack read while empty");
-  end
-
-  a_pool_push :
-  assert property (@(posedge clk) disable iff (!rst_n || clear) free_push |-> stack < bump)
-  else begin
-    failures++;
-    $error("more entries freed than handed out");
-  end
-
   a_overflow_follows :
   assert property (@(posedge clk) disable iff (!rst_n || clear || drop) alloc_fail |=> overflow)
   else begin
     failures++;
     $error("allocation failed without overflow");
-  end
-
-  a_link_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      link_valid |-> EntryCountWidth'(link_index) < bump)
-  else begin
-    failures++;
-    $error("entry %0d linked but never handed out", link_index);
-  end
-
-  a_read_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n || clear)
-      read_go |-> EntryCountWidth'(read_index) < bump && !link_valid)
-  else begin
-    failures++;
-    $error("walk reads entry %0d, never handed out or under a write", read_index);
   end
 
   a_take_quiet :

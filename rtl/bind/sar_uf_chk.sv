@@ -47,6 +47,8 @@ module sar_uf_chk
       peel_update_t
   );
 
+  int unsigned failures = 0;
+
   // open requests, by side, lane and tag
   bit open_q[Sides][LANES][Tags];
   uf_op_e open_op[Sides][LANES][Tags];
@@ -84,16 +86,25 @@ module sar_uf_chk
     a_grow_ready_phase :
     assert property (@(posedge clk) disable iff (!rst_n)
         grow_req_ready[l] |-> phase == PHASE_SEED || phase == PHASE_GROW)
-    else $error("grow lane %0d ready in phase %s", l, phase.name());
+    else begin
+      failures++;
+      $error("grow lane %0d ready in phase %s", l, phase.name());
+    end
 
     a_peel_ready_phase :
     assert property (@(posedge clk) disable iff (!rst_n) peel_req_ready[l] |-> phase == PHASE_PEEL)
-    else $error("peel lane %0d ready in phase %s", l, phase.name());
+    else begin
+      failures++;
+      $error("peel lane %0d ready in phase %s", l, phase.name());
+    end
 
     a_no_ready_in_flush :
     assert property (@(posedge clk) disable iff (!rst_n)
         abort || clear |-> !grow_req_ready[l] && !peel_req_ready[l])
-    else $error("lane %0d ready during abort or clear", l);
+    else begin
+      failures++;
+      $error("lane %0d ready during abort or clear", l);
+    end
 
     logic [RequestWidth-1:0] grow_request;
     logic [RequestWidth-1:0] peel_request;
@@ -111,7 +122,10 @@ module sar_uf_chk
         (grow_req_valid[l] && grow_request == $past(
         grow_request
     )))
-    else $error("grow lane %0d request changed before it was taken", l);
+    else begin
+      failures++;
+      $error("grow lane %0d request changed before it was taken", l);
+    end
 
     a_peel_request_held :
     assert property (@(posedge clk) disable iff (!rst_n || abort || clear || flush_q)
@@ -119,7 +133,10 @@ module sar_uf_chk
         (peel_req_valid[l] && peel_request == $past(
         peel_request
     )))
-    else $error("peel lane %0d request changed before it was taken", l);
+    else begin
+      failures++;
+      $error("peel lane %0d request changed before it was taken", l);
+    end
 
     a_grow_response_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -127,7 +144,10 @@ module sar_uf_chk
     ) && (!grow_rsp_valid[l] || !$isunknown(
         grow_rsp_tag[l]
     )))
-    else $error("grow lane %0d response unknown", l);
+    else begin
+      failures++;
+      $error("grow lane %0d response unknown", l);
+    end
 
     a_peel_response_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -135,46 +155,76 @@ module sar_uf_chk
     ) && (!peel_rsp_valid[l] || !$isunknown(
         peel_rsp_tag[l]
     )))
-    else $error("peel lane %0d response unknown", l);
+    else begin
+      failures++;
+      $error("peel lane %0d response unknown", l);
+    end
 
     a_one_side :
     assert property (@(posedge clk) disable iff (!rst_n) !(grow_rsp_valid[l] && peel_rsp_valid[l]))
-    else $error("lane %0d responds on both sides", l);
+    else begin
+      failures++;
+      $error("lane %0d responds on both sides", l);
+    end
   end
 
   a_compress_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       compress_enable == (phase == PHASE_SEED || phase == PHASE_GROW))
-  else $error("compression enabled in phase %s", phase.name());
+  else begin
+    failures++;
+    $error("compression enabled in phase %s", phase.name());
+  end
 
   a_idle_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n || suspended) uf_idle |-> open_count == 0)
-  else $error("uf_idle with %0d requests open", open_count);
+  else begin
+    failures++;
+    $error("uf_idle with %0d requests open", open_count);
+  end
 
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> ##[0:ABORT_IDLE] uf_idle)
-  else $error("not idle %0d cycles after an abort", ABORT_IDLE);
+  else begin
+    failures++;
+    $error("not idle %0d cycles after an abort", ABORT_IDLE);
+  end
 
   a_no_response_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
       abort |=> !(|grow_rsp_valid) && !(|peel_rsp_valid))
-  else $error("response after an abort");
+  else begin
+    failures++;
+    $error("response after an abort");
+  end
 
   a_unite_bound :
   assert property (@(posedge clk) disable iff (!rst_n) unite_age_max <= UNITE_BOUND)
-  else $error("a unite open for %0d cycles", unite_age_max);
+  else begin
+    failures++;
+    $error("a unite open for %0d cycles", unite_age_max);
+  end
 
   a_tag_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !tag_reused)
-  else $error("request with a tag that is still open");
+  else begin
+    failures++;
+    $error("request with a tag that is still open");
+  end
 
   a_response_open :
   assert property (@(posedge clk) disable iff (!rst_n) !stray_response)
-  else $error("response to no open request");
+  else begin
+    failures++;
+    $error("response to no open request");
+  end
 
   a_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) !shadow_error)
-  else $error("root table departs from the shadow partition");
+  else begin
+    failures++;
+    $error("root table departs from the shadow partition");
+  end
 
   // shadow bookkeeping
   function automatic int unsigned expected_root(vertex_t vertex);

@@ -87,10 +87,10 @@ module tb_grow;
   always @(posedge clk) begin
     int unsigned used;
     used = 0;
-    used += int'(u_dut.g_lane[0].u_lane.bump_q) - int'(u_dut.g_lane[0].u_lane.stack_q);
-    used += int'(u_dut.g_lane[1].u_lane.bump_q) - int'(u_dut.g_lane[1].u_lane.stack_q);
-    used += int'(u_dut.g_lane[2].u_lane.bump_q) - int'(u_dut.g_lane[2].u_lane.stack_q);
-    used += int'(u_dut.g_lane[3].u_lane.bump_q) - int'(u_dut.g_lane[3].u_lane.stack_q);
+    used += int'(u_dut.g_lane[0].u_lane.u_walk.bump_q) - int'(u_dut.g_lane[0].u_lane.u_walk.stack_q);
+    used += int'(u_dut.g_lane[1].u_lane.u_walk.bump_q) - int'(u_dut.g_lane[1].u_lane.u_walk.stack_q);
+    used += int'(u_dut.g_lane[2].u_lane.u_walk.bump_q) - int'(u_dut.g_lane[2].u_lane.u_walk.stack_q);
+    used += int'(u_dut.g_lane[3].u_lane.u_walk.bump_q) - int'(u_dut.g_lane[3].u_lane.u_walk.stack_q);
     if (used > peak_used) peak_used <= used;
     if (u_dut.take_q && u_dut.take_lists_q[sar_grow_pkg::ListFrozen]) rewalks++;
     for (int i = 0; i < Lanes; i++) begin
@@ -99,8 +99,8 @@ module tb_grow;
         if (edges.req_op[i] == EDGE_UNFREEZE) unfreezes++;
       end
     end
-    if (u_dut.g_lane[0].u_lane.link_valid_q &&
-        u_dut.g_lane[0].u_lane.link_target_q == sar_grow_pkg::ListDormant) begin
+    if (u_dut.g_lane[0].u_lane.u_walk.link_valid_q &&
+        u_dut.g_lane[0].u_lane.u_walk.link_target_q == sar_grow_pkg::ListDormant) begin
       dormant++;
     end
     if (timing) state_cycles[u_dut.state_q]++;
@@ -119,6 +119,10 @@ module tb_grow;
     count += u_dut.g_lane[1].u_lane.u_lane_chk.failures;
     count += u_dut.g_lane[2].u_lane.u_lane_chk.failures;
     count += u_dut.g_lane[3].u_lane.u_lane_chk.failures;
+    count += u_dut.g_lane[0].u_lane.u_walk.u_walk_chk.failures;
+    count += u_dut.g_lane[1].u_lane.u_walk.u_walk_chk.failures;
+    count += u_dut.g_lane[2].u_lane.u_walk.u_walk_chk.failures;
+    count += u_dut.g_lane[3].u_lane.u_walk.u_walk_chk.failures;
     return count;
   endfunction
 
