@@ -109,7 +109,8 @@ Root table (sar_uf_if)
 
 sar_uf serves grow_lanes in SEED and GROW and peel_lanes in PEEL. Each lane is a request stream
 (req_valid, req_ready) and a response stream with a tag, which is never back-pressured and can
-return out of order. Vertices are dense indices, and BoundaryVertex is only ever the b operand of
+return out of order, so a tag is not reused on its lane while its request is open. Vertices are
+dense indices, and BoundaryVertex is only ever the b operand of
 UF_UNITE.
 
 ========= ==========================================================================================

@@ -1,5 +1,6 @@
 // root-table lanes; a request is taken when req_valid and req_ready are high, and its response
-// comes back on the same lane with its tag, in any order, and must be taken at once
+// comes back on the same lane with its tag, in any order, and must be taken at once; a tag is
+// not reused on its lane while its request is open
 interface sar_uf_if #(
     parameter int unsigned LANES = sar_pkg::Lanes
 );
