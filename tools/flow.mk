@@ -109,15 +109,52 @@ $(call checked,elab $(1),build/elab/$(1)/elab.log,\
     $(addprefix -G ,$(4)) -f $(2))
 endef
 
-# $(call synth_build,NAME,FILELIST,TOP,PARAMETERS,SDC)
+SYNTH_ENV = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' TMPDIR=/tmp
+SYNTH_SCRIPT = timeout $(SYNTH_TIMEOUT) $(GATESYN) tools/synth.tcl
+
+# The flat run gives the netlist and its timing. A second run keeps the units apart, only for
+# their area and cell counts, because their borders change what the flat run optimizes.
+# $(call synth_build,NAME,FILELIST,TOP,PARAMETERS,SDC,UNITS)
 define synth_build
 	@rm -rf build/synth/$(1)
 $(call checked,synth $(1),build/synth/$(1)/synth.log,\
-  SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-  timeout $(SYNTH_TIMEOUT) $(GATESYN) tools/synth.tcl $(3) $(2) build/synth/$(1) $(5) $(NPROC) $(4))
+  start=$$(date +%s); \
+  $(SYNTH_ENV) $(SYNTH_SCRIPT) $(3) $(2) build/synth/$(1) $(5) $(NPROC) $(4) && \
+  echo "$$(( $$(date +%s) - start ))" > build/synth/$(1)/wall_seconds)
+$(if $(6),$(call checked,synth units $(1),build/synth/$(1)/units/synth.log,\
+  start=$$(date +%s); \
+  $(SYNTH_ENV) SYNTH_UNITS='$(6)' \
+  $(SYNTH_SCRIPT) $(3) $(2) build/synth/$(1)/units $(5) $(NPROC) $(4) && \
+  echo "$$(( $$(date +%s) - start ))" > build/synth/$(1)/units/wall_seconds))
 $(call checked,synth report $(1),build/synth/$(1)/summary.txt,\
-  $(PYTHON) tools/synth_report.py build/synth/$(1) '$(MACRO_CELLS)')
+  $(PYTHON) tools/synth_report.py build/synth/$(1) --macros '$(MACRO_CELLS)' \
+    $(if $(6),--units '$(6)'))
 	@cat build/synth/$(1)/summary.txt
+endef
+
+LAYPNR ?= laypnr
+PNR_TIMEOUT ?= 43200
+PNR_STAGE ?= finish
+
+# The stock flow lays out the synthesized netlist with laypnr in place of openroad. Its own
+# synthesis must not run: the netlist and constraints are put where that stage leaves its
+# results, and -o tells make to take them as they are.
+# $(call pnr_build,NAME,TOP,CONFIG,SDC)
+define pnr_build
+	@rm -rf build/pnr/$(1)
+	@mkdir -p build/pnr/$(1)/results/asap7/$(2)/base
+	@cp -p build/synth/$(1)/$(2).v build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.v
+	@cp -p $(4) build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.sdc
+$(call checked,pnr $(1) $(PNR_STAGE),build/pnr/$(1)/pnr.log,\
+  MAKEFLAGS= timeout $(PNR_TIMEOUT) make -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath $(3)) \
+    WORK_HOME=$(abspath build/pnr/$(1)) \
+    OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+    SYNTH_NETLIST_FILES=$(abspath build/synth/$(1)/$(2).v) \
+    NUM_CORES=$(NPROC) \
+    -o $(abspath build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.v) \
+    -o $(abspath build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.sdc) \
+    $(PNR_STAGE))
 endef
 
 # every tool the checks call must be on PATH

@@ -1,6 +1,7 @@
 # gatesyn synthesis of one build; run as
 #   gatesyn tools/synth.tcl TOP FILELIST OUTDIR SDC THREADS [NAME=VALUE ..]
-# with SYNTH_LIBS (macro libraries last) and SYNTH_DONT_USE in the environment.
+# with SYNTH_LIBS (macro libraries last) and SYNTH_DONT_USE in the environment. With module names
+# in SYNTH_UNITS those modules keep their hierarchy, and only the reports by module are written.
 
 lassign $argv top file_list out_dir sdc threads
 set parameters [lrange $argv 5 end]
@@ -41,6 +42,14 @@ set_dont_use $env(SYNTH_DONT_USE)
 set_thread_count $threads
 set_design_rules -same_polarity
 
+set units {}
+if {[info exists env(SYNTH_UNITS)]} {
+  set units $env(SYNTH_UNITS)
+}
+if {[llength $units]} {
+  set_keep_hierarchy {*}$units
+}
+
 set read_options [list -top $top]
 foreach parameter $parameters {
   lappend read_options -parameter $parameter
@@ -51,8 +60,14 @@ read_sdc $sdc
 synthesize
 
 file mkdir $out_dir
-write_netlist $out_dir/$top.v
 report_results > $out_dir/results.rpt
-report_checks -path_count 10 -format end > $out_dir/endpoints.rpt
-report_checks -path_count 10 > $out_dir/paths.rpt
 report_cell_usage > $out_dir/cells.rpt
+
+# netlist and timing of the flat build
+if {![llength $units]} {
+  write_netlist $out_dir/$top.v
+  report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing.rpt
+  report_checks -path_count 10 -format end > $out_dir/endpoints.rpt
+  report_checks -path_count 10 > $out_dir/paths.rpt
+  report_estimate -path_count 4 > $out_dir/estimate.rpt
+}

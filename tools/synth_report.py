@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
+import argparse
 import fnmatch
 import re
 import sys
+from collections import defaultdict
 from pathlib import Path
+
+PATH_GROUPS = 10
 
 
 def fail(message):
@@ -10,61 +14,188 @@ def fail(message):
     sys.exit(1)
 
 
-def read(path):
-    if not path.is_file() or path.stat().st_size == 0:
-        fail(f"{path} is missing or empty")
+def read(path, allow_empty=False):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    if path.stat().st_size == 0 and not allow_empty:
+        fail(f"{path} is empty")
     return path.read_text().splitlines()
 
 
-def main():
-    if len(sys.argv) < 2:
-        fail("usage: synth_report.py OUTDIR [MACRO_PATTERN ..]")
-    out_dir = Path(sys.argv[1])
-    macro_patterns = sys.argv[2:]
-
+def read_results(out_dir):
     results = {}
     for line in read(out_dir / "results.rpt"):
-        match = re.fullmatch(r"(cells|registers|area|worst slack)\s+(-?[0-9.]+)", line.strip())
+        match = re.fullmatch(r"(cells|registers|area|worst slack|cpu)\s+(-?[0-9.]+)( s)?", line.strip())
         if match:
-            results[match.group(1)] = match.group(2)
-    for key in ("cells", "registers", "area", "worst slack"):
+            results[match.group(1)] = float(match.group(2))
+    for key in ("cells", "registers", "area", "worst slack", "cpu"):
         if key not in results:
-            fail(f"results.rpt has no figure for {key}")
+            fail(f"{out_dir / 'results.rpt'} has no figure for {key}")
+    return results
 
+
+def read_endpoints(path, allow_empty=False):
     paths = []
-    for line in read(out_dir / "endpoints.rpt"):
+    for line in read(path, allow_empty):
         match = re.fullmatch(r"Endpoint (\S+), slack (-?[0-9.]+), from (\S+)", line.strip())
         if match:
-            paths.append(match.groups())
+            paths.append((match.group(1), float(match.group(2)), match.group(3)))
         elif line.strip():
-            fail(f"endpoints.rpt has an unread line: {line}")
-    if not paths:
+            fail(f"{path} has an unread line: {line}")
+    return paths
+
+
+# a register or macro pin without its bit, instance indexes and the cell suffix of the netlist
+def register_group(name):
+    name = re.sub(r"\$_\w+_(/\w+)?$", "", name)
+    name = re.sub(r"/\w+(\[\d+\])?$", "", name)
+    return re.sub(r"\[\d+\]", "[*]", name)
+
+
+def group_paths(paths):
+    groups = defaultdict(lambda: [0, 0.0])
+    for endpoint, slack, start in paths:
+        group = groups[(register_group(start), register_group(endpoint))]
+        group[0] += 1
+        group[1] = min(group[1], slack)
+    return sorted(groups.items(), key=lambda item: item[1][1])
+
+
+def read_cells(path, macro_patterns):
+    modules = {}
+    module = None
+    cell_line = re.compile(r"\s*(\d+)\s+([0-9.]+)\s+(\S+)")
+    for line in read(path):
+        heading = re.fullmatch(r"=== (.+) ===", line.strip())
+        if heading:
+            module = {"cells": None, "area": None, "macros": {}}
+            modules[heading.group(1)] = module
+            continue
+        match = cell_line.fullmatch(line)
+        if not match or module is None:
+            continue
+        count, area, name = int(match.group(1)), float(match.group(2)), match.group(3)
+        if name == "cells":
+            module["cells"], module["area"] = count, area
+        elif any(fnmatch.fnmatch(name, pattern) for pattern in macro_patterns):
+            module["macros"][name] = (count, area)
+    for name, module in modules.items():
+        if module["cells"] is None:
+            fail(f"{path} gives no cell count for {name}")
+    return modules
+
+
+# kept modules may be written in variants (name__hash, name$1)
+def base_module(name):
+    return re.split(r"__|\$", name.lstrip("\\"))[0]
+
+
+def read_wall(path):
+    lines = read(path)
+    if not re.fullmatch(r"\d+", lines[0].strip()):
+        fail(f"{path} has an unread line: {lines[0]}")
+    return int(lines[0])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out_dir", type=Path)
+    parser.add_argument("--macros", default="", help="patterns of macro cells")
+    parser.add_argument("--units", default="", help="modules synthesized apart for their area")
+    options = parser.parse_args()
+    out_dir = options.out_dir
+    macro_patterns = options.macros.split()
+    units = options.units.split()
+
+    results = read_results(out_dir)
+    worst = read_endpoints(out_dir / "endpoints.rpt")
+    if not worst:
         fail("endpoints.rpt lists no path")
+    failing = read_endpoints(out_dir / "failing.rpt", allow_empty=results["worst slack"] >= 0)
+    if results["worst slack"] < 0 and not failing:
+        fail("failing.rpt lists no path, but the worst slack is negative")
 
     estimate = None
+    latest = None
     for line in read(out_dir / "synth.log"):
         match = re.match(r"Note: \[FLOW-040\] [^;]*; (.*?)(, by an estimate.*)?$", line)
         if match:
             estimate = match.group(1)
+        match = re.match(r"Note: \[FLOW-046\] the latest path runs from (\S+) to (\S+?),", line)
+        if match:
+            latest = match.groups()
     if estimate is None:
         fail("synth.log has no FLOW-040 note on the clock")
+    if "missed" in estimate and latest is None:
+        fail("synth.log has no FLOW-046 note on the latest path")
 
-    macros = {}
-    cell_line = re.compile(r"\s*(\d+)\s+([0-9.]+)\s+(\S+)")
-    for line in read(out_dir / "cells.rpt"):
-        match = cell_line.fullmatch(line)
-        if match and any(fnmatch.fnmatch(match.group(3), p) for p in macro_patterns):
-            macros[match.group(3)] = (int(match.group(1)), float(match.group(2)))
+    estimated_paths = []
+    module = None
+    for line in read(out_dir / "estimate.rpt"):
+        heading = re.match(r"Module (\S+): period", line)
+        if heading:
+            module = heading.group(1)
+        match = re.match(r"Path from (\S+) to (\S+): .*, slack (-?[0-9.]+)$", line)
+        if match:
+            if module is None:
+                fail(f"estimate.rpt has a path outside a module: {line}")
+            estimated_paths.append((float(match.group(3)), module, match.group(1), match.group(2)))
+    if not estimated_paths:
+        fail("estimate.rpt lists no path")
 
-    print(f"worst setup slack  {float(results['worst slack']):.1f} ps")
+    flat = read_cells(out_dir / "cells.rpt", macro_patterns)
+    if len(flat) != 1:
+        fail("cells.rpt of the flat run holds more than one module")
+    macros = next(iter(flat.values()))["macros"]
+    macro_count = sum(count for count, _ in macros.values())
+    macro_area = sum(area for _, area in macros.values())
+    wall = read_wall(out_dir / "wall_seconds")
+
+    print(f"worst setup slack  {results['worst slack']:.1f} ps (ideal clock, wires before repair)")
+    print(f"failing endpoints  {len(failing)}")
     print(f"layout estimate    {estimate}")
-    print(f"cells              {results['cells']} ({results['registers']} registers)")
-    print(f"area               {float(results['area']):.1f} um2")
+    if latest:
+        print(f"latest path        {latest[0]} -> {latest[1]}")
+    print(f"cells              {int(results['cells'])} ({int(results['registers'])} registers)")
+    print(f"area               {results['area']:.1f} um2, "
+          f"{results['area'] - macro_area:.1f} um2 without the macros")
+    print(f"macros             {macro_count}, {macro_area:.1f} um2")
     for name, (count, area) in sorted(macros.items()):
-        print(f"macro              {count} x {name} ({area:.1f} um2)")
+        print(f"  {count:5d} x {name:20s} {area:10.1f} um2")
+    print(f"run time           {wall} s wall, {results['cpu']:.0f} s cpu")
+
+    if units:
+        unit_modules = read_cells(out_dir / "units" / "cells.rpt", macro_patterns)
+        unit_results = read_results(out_dir / "units")
+        unit_wall = read_wall(out_dir / "units" / "wall_seconds")
+        totals = defaultdict(lambda: [0, 0.0, 0])
+        for name, module in unit_modules.items():
+            if name == "design hierarchy":
+                continue
+            total = totals[base_module(name)]
+            total[0] += module["cells"]
+            total[1] += module["area"]
+            total[2] += sum(count for count, _ in module["macros"].values())
+        missing = [unit for unit in units if unit not in totals]
+        if missing:
+            fail(f"units/cells.rpt has no module {', '.join(missing)}")
+        print(f"units, kept apart  {int(unit_results['cells'])} cells, {unit_results['area']:.1f} um2, "
+              f"{unit_wall} s wall")
+        print(f"  {'module':14s} {'cells':>8s} {'area um2':>10s} {'macros':>6s}")
+        for name, (cells, area, count) in sorted(totals.items(), key=lambda item: -item[1][1]):
+            print(f"  {name:14s} {cells:8d} {area:10.1f} {count:6d}")
+
     print("worst paths:")
-    for endpoint, slack, start in paths[:10]:
-        print(f"  {float(slack):9.1f} ps  {start} -> {endpoint}")
+    for endpoint, slack, start in worst[:10]:
+        print(f"  {slack:9.1f} ps  {start} -> {endpoint}")
+    if failing:
+        groups = group_paths(failing)
+        print(f"worst path groups ({len(groups)} in all, endpoints and worst slack):")
+        for (start, endpoint), (count, slack) in groups[:PATH_GROUPS]:
+            print(f"  {slack:9.1f} ps {count:6d}  {start} -> {endpoint}")
+    print("latest paths by the layout estimate, in the module named:")
+    for slack, module, start, endpoint in sorted(estimated_paths)[:4]:
+        print(f"  {slack:9.1f} ps  {module}: {start} -> {endpoint}")
 
 
 if __name__ == "__main__":
