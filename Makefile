@@ -2,14 +2,10 @@ include tools/flow.mk
 
 .DEFAULT_GOAL := all
 
-# shipped builds: top, file list stem (rtl/STEM.f, rtl/STEM_syn.f) and parameters
-BUILDS ?= ram_flop ram_macro
-ram_flop.top := sar_ram_flat
-ram_flop.list := rtl/ram_flat
-ram_flop.params := WIDTH=12 DEPTH=200
-ram_macro.top := sar_ram_flat
-ram_macro.list := rtl/ram_flat
-ram_macro.params := WIDTH=32 DEPTH=547
+# shipped builds: top, file list stem (rtl/STEM.f, rtl/STEM_syn.f), parameters and the units
+# whose area synthesis reports
+BUILDS ?= sar_ufd
+sar_ufd.units := sar_ingest sar_seq sar_graph sar_grow sar_uf sar_peel sar_commit sar_csr
 
 build_top = $(or $($(1).top),$(1))
 build_list = $(or $($(1).list),rtl/$(1))
@@ -38,7 +34,11 @@ elab-%:
 
 synth: $(addprefix synth-,$(BUILDS))
 synth-%:
-	$(call synth_build,$*,$(call build_list,$*)_syn.f,$(call build_top,$*),$($*.params),$(call build_sdc,$*))
+	$(call synth_build,$*,$(call build_list,$*)_syn.f,$(call build_top,$*),$($*.params),$(call build_sdc,$*),$($*.units))
 
-coverage formal mutants pnr model:
+# layout of the top for a release, outside CI
+pnr: synth-sar_ufd
+	$(call pnr_build,sar_ufd,sar_ufd,syn/config.mk,$(call build_sdc,sar_ufd))
+
+coverage formal mutants model:
 	@echo "[FAIL] $@: this check is not built yet"; exit 1

@@ -11,14 +11,22 @@ sar_expand = $(if $(1),$(if $(filter -f,$(firstword $(1))),$(call sar_sources,$(
 export VERILOG_FILES = $(call sar_sources,$(SAR_ROOT)/rtl/sar_ufd_syn.f)
 export SDC_FILE = $(SAR_ROOT)/syn/sar_ufd.sdc
 
-# macros that the RAM tiling picks for the decoder's tables
-SAR_MACROS = fakeram7_64x21 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39
+# every macro that the RAM tiling can pick, so that a table of another size needs no change here
+SAR_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach macro,$(SAR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SAR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# slow and fast corners; the macros have one library for both
+# The macros are a third of the cell area. A utilization of 40 percent leaves room for their halos
+# and for the routing.
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# slow and fast corners, the slow one first as in synthesis; the macros have one library for both
+export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

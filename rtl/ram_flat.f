@@ -1,2 +1,0 @@
--f rtl/ram.f
-rtl/ram/sar_ram_flat.sv

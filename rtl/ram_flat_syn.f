@@ -1,2 +1,0 @@
--f rtl/ram_syn.f
-rtl/ram/sar_ram_flat.sv
