@@ -12,6 +12,7 @@ LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
 
 SIM_TIMEOUT ?= 900
 SYNTH_TIMEOUT ?= 3600
+SYNTH_ROOT ?= build/synth
 
 # slow corner and regular threshold, with the macros last because the first library sets the units
 SYNTH_LIBS := \
@@ -116,20 +117,20 @@ SYNTH_SCRIPT = timeout $(SYNTH_TIMEOUT) $(GATESYN) tools/synth.tcl
 # their area and cell counts, because their borders change what the flat run optimizes.
 # $(call synth_build,NAME,FILELIST,TOP,PARAMETERS,SDC,UNITS)
 define synth_build
-	@rm -rf build/synth/$(1)
-$(call checked,synth $(1),build/synth/$(1)/synth.log,\
+	@rm -rf $(SYNTH_ROOT)/$(1)
+$(call checked,synth $(1),$(SYNTH_ROOT)/$(1)/synth.log,\
   start=$$(date +%s); \
-  $(SYNTH_ENV) $(SYNTH_SCRIPT) $(3) $(2) build/synth/$(1) $(5) $(NPROC) $(4) && \
-  echo "$$(( $$(date +%s) - start ))" > build/synth/$(1)/wall_seconds)
-$(if $(6),$(call checked,synth units $(1),build/synth/$(1)/units/synth.log,\
+  $(SYNTH_ENV) $(SYNTH_SCRIPT) $(3) $(2) $(SYNTH_ROOT)/$(1) $(5) $(NPROC) $(4) && \
+  echo "$$(( $$(date +%s) - start ))" > $(SYNTH_ROOT)/$(1)/wall_seconds)
+$(if $(6),$(call checked,synth units $(1),$(SYNTH_ROOT)/$(1)/units/synth.log,\
   start=$$(date +%s); \
   $(SYNTH_ENV) SYNTH_UNITS='$(6)' \
-  $(SYNTH_SCRIPT) $(3) $(2) build/synth/$(1)/units $(5) $(NPROC) $(4) && \
-  echo "$$(( $$(date +%s) - start ))" > build/synth/$(1)/units/wall_seconds))
-$(call checked,synth report $(1),build/synth/$(1)/summary.txt,\
-  $(PYTHON) tools/synth_report.py build/synth/$(1) --macros '$(MACRO_CELLS)' \
+  $(SYNTH_SCRIPT) $(3) $(2) $(SYNTH_ROOT)/$(1)/units $(5) $(NPROC) $(4) && \
+  echo "$$(( $$(date +%s) - start ))" > $(SYNTH_ROOT)/$(1)/units/wall_seconds))
+$(call checked,synth report $(1),$(SYNTH_ROOT)/$(1)/summary.txt,\
+  $(PYTHON) tools/synth_report.py $(SYNTH_ROOT)/$(1) --macros '$(MACRO_CELLS)' \
     $(if $(6),--units '$(6)'))
-	@cat build/synth/$(1)/summary.txt
+	@cat $(SYNTH_ROOT)/$(1)/summary.txt
 endef
 
 LAYPNR ?= laypnr
@@ -143,14 +144,14 @@ PNR_STAGE ?= finish
 define pnr_build
 	@rm -rf build/pnr/$(1)
 	@mkdir -p build/pnr/$(1)/results/asap7/$(2)/base
-	@cp -p build/synth/$(1)/$(2).v build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.v
+	@cp -p $(SYNTH_ROOT)/$(1)/$(2).v build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.v
 	@cp -p $(4) build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.sdc
 $(call checked,pnr $(1) $(PNR_STAGE),build/pnr/$(1)/pnr.log,\
   MAKEFLAGS= timeout $(PNR_TIMEOUT) make -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath $(3)) \
     WORK_HOME=$(abspath build/pnr/$(1)) \
     OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-    SYNTH_NETLIST_FILES=$(abspath build/synth/$(1)/$(2).v) \
+    SYNTH_NETLIST_FILES=$(abspath $(SYNTH_ROOT)/$(1)/$(2).v) \
     NUM_CORES=$(NPROC) \
     -o $(abspath build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.v) \
     -o $(abspath build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.sdc) \
