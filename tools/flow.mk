@@ -32,7 +32,8 @@ ELAB_MACROS := \
   $(foreach model,$(MACRO_MODELS),--ours $(model) --blackbox $(basename $(notdir $(model))))
 
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt
-SLANG_LINT := $(SLANG) -Wextra -Wpedantic -Werror --quiet
+# unique case keeps a default so that values outside the listed items stay defined in synthesis
+SLANG_LINT := $(SLANG) -Wextra -Wpedantic -Werror -Wno-case-redundant-default --quiet
 VERILATE_OPTIONS := --cc --exe --build -j $(NPROC) --assert -Wno-fatal
 
 # $(call checked,LABEL,LOG,COMMAND): runs COMMAND into LOG and prints one result line
