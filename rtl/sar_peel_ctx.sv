@@ -5,6 +5,8 @@ module sar_peel_ctx
     parameter int unsigned RobDepth = 8,
     parameter int unsigned QueryDepth = 4,
     parameter int unsigned EmitDepth = 4,
+    localparam int unsigned BufferDepth = 2,
+    localparam int unsigned BufferWidth = $clog2(BufferDepth),
     localparam int unsigned IndexWidth = $clog2(Depth + 1),
     localparam int unsigned SeqWidth = DefectCountWidth,
     localparam int unsigned RobWidth = $clog2(RobDepth),
@@ -58,6 +60,12 @@ module sar_peel_ctx
     logic defect;
   } entry_t;
 
+  typedef struct packed {
+    coord_t vertex;
+    index_t index;
+    edge_ref_t tree_edge;
+  } query_t;
+
   typedef enum logic [2:0] {
     S_IDLE,
     S_FIND,
@@ -109,14 +117,18 @@ module sar_peel_ctx
   index_t link_index;
   edge_ref_t link_edge;
   logic [Depth-1:0] residual;
+  logic [Depth-1:0] residual_toggle;
+  logic link_toggle;
 
-  // query register
+  // query buffer
   logic visit_pending;
   index_t visit_index;
-  logic qreg_valid;
-  coord_t qreg_vertex;
-  index_t qreg_index;
-  edge_ref_t qreg_tree;
+  query_t qbuf[BufferDepth];
+  logic [BufferWidth-1:0] qbuf_rd_ptr;
+  logic [BufferWidth-1:0] qbuf_wr_ptr;
+  logic [BufferWidth:0] qbuf_count;
+  logic qbuf_push;
+  query_t qbuf_push_data;
   logic query_fire;
 
   // response queue
@@ -131,21 +143,39 @@ module sar_peel_ctx
   logic [QueryWidth-1:0] q_head_ptr;
   logic [QueryWidth:0] q_count;
   logic [QueryWidth:0] q_waiting;
+  logic fill;
+  logic [QueryWidth-1:0] fill_next_ptr;
+  edge_ref_t fill_tree;
+  logic fill_child;
+  slot_mask_t fill_ops;
 
   // head vertex
   logic head_ready;
+  logic head_bypass;
   logic head_fresh;
   slot_mask_t rest_mask;
+  slot_mask_t head_mask;
+  slot_mask_t head_low;
+  slot_mask_t fill_low;
   slot_mask_t cur_mask;
   slot_mask_t low_bit;
-  logic [3:0] slot;
-  coord_t target;
-  edge_ref_t target_edge;
+  slot_mask_t pick_head;
+  slot_mask_t pick_fill;
+  coord_t next_target;
+  edge_ref_t next_edge;
+  logic advance;
+  logic pop;
+
+  // reach candidate
+  logic cand_valid;
+  coord_t cand_target;
+  edge_ref_t cand_edge;
+  index_t cand_parent;
+  logic cand_load;
+  logic cand_room;
   logic duplicate;
   logic issue;
   logic allocate;
-  logic advance;
-  logic pop;
 
   // reorder buffer of reach requests
   logic [RobDepth-1:0] rob_valid;
@@ -212,39 +242,63 @@ module sar_peel_ctx
 
   assign start = rsp_claim && !uf_rsp.was_claimed;
 
-  // head vertex: one reach request per cycle, lowest slot first
-  assign head_ready = q_count != '0 && q_filled[q_head_ptr];
-  assign cur_mask = head_fresh ? q_ops[q_head_ptr] : rest_mask;
-  assign low_bit = cur_mask & (~cur_mask + slot_mask_t'(1));
+  // response into the queue, edges that lead to an unvisited vertex
+  assign fill = edges_valid && q_waiting != '0;
 
   always_comb begin
-    slot = '0;
-    for (int unsigned s = IncidentSlots; s > 0; s--) begin
-      if (cur_mask[s-1]) begin
-        slot = 4'(s - 1);
-      end
+    for (int unsigned s = 0; s < IncidentSlots; s++) begin
+      fill_ops[s] = edges[s].valid && edges[s].state.grown && !edges[s].other_boundary &&
+          edges[s].other != seed && !(fill_child && edges[s].edge_ref == fill_tree);
     end
   end
 
-  assign target = q_other[q_head_ptr][slot];
-  assign target_edge = q_edge[q_head_ptr][slot];
+  // head vertex: one reach candidate per cycle, lowest slot first
+  // The head target waits one cycle in the candidate register, so that the slot select stays off
+  // the path into the reorder buffer and the lane. A response for the head entry goes to the
+  // candidate in the cycle it arrives, to avoid adding that cycle to every search step.
+  assign head_ready = q_count != '0 && q_filled[q_head_ptr];
+  assign head_bypass = !head_ready && fill;
+
+  assign head_mask = head_fresh ? q_ops[q_head_ptr] : rest_mask;
+  assign head_low = head_mask & (~head_mask + slot_mask_t'(1));
+  assign fill_low = fill_ops & (~fill_ops + slot_mask_t'(1));
+  assign cur_mask = head_bypass ? fill_ops : head_mask;
+  assign low_bit = head_bypass ? fill_low : head_low;
+
+  // select the source on the one-hot picks, not on the wide slot data
+  assign pick_head = head_bypass ? '0 : head_low;
+  assign pick_fill = head_bypass ? fill_low : '0;
+
+  always_comb begin
+    next_target = '0;
+    next_edge   = '0;
+    for (int unsigned s = 0; s < IncidentSlots; s++) begin
+      next_target = next_target | ({$bits(coord_t) {pick_head[s]}} & q_other[q_head_ptr][s]) |
+          ({$bits(coord_t) {pick_fill[s]}} & edges[s].other);
+      next_edge = next_edge | ({$bits(edge_ref_t) {pick_head[s]}} & q_edge[q_head_ptr][s]) |
+          ({$bits(edge_ref_t) {pick_fill[s]}} & edges[s].edge_ref);
+    end
+  end
+
+  assign advance = state == S_SEARCH && (head_ready || head_bypass) &&
+      (cur_mask == '0 || cand_room);
+  assign pop = advance && ((cur_mask & ~low_bit) == '0);
+  assign cand_load = advance && cur_mask != '0;
 
   // a vertex with a reach request in flight is already reached
   always_comb begin
     duplicate = 1'b0;
     for (int unsigned r = 0; r < RobDepth; r++) begin
-      if (rob_valid[r] && rob_vertex[r] == target) begin
+      if (rob_valid[r] && rob_vertex[r] == cand_target) begin
         duplicate = 1'b1;
       end
     end
   end
 
   assign rob_full = rob_count == (RobWidth + 1)'(RobDepth);
-  assign issue = state == S_SEARCH && head_ready && cur_mask != '0 &&
-      (duplicate || (lane_free && !rob_full));
+  assign issue = state == S_SEARCH && cand_valid && (duplicate || (lane_free && !rob_full));
   assign allocate = issue && !duplicate;
-  assign advance = state == S_SEARCH && head_ready && (cur_mask == '0 || issue);
-  assign pop = advance && ((cur_mask & ~low_bit) == '0);
+  assign cand_room = !cand_valid || issue;
 
   // retire in issue order, the oldest in the cycle of its response
   assign head_response = rsp_peel && rsp_slot == rob_head;
@@ -255,14 +309,18 @@ module sar_peel_ctx
   assign overflow = push && push_ptr == index_t'(Depth);
 
   // stack port: start write, then pushes, then visit and walk reads
-  assign query_fire = qreg_valid && query_ready;
-  assign query_space = !visit_pending && (!qreg_valid || query_fire) &&
-      (q_count + (QueryWidth + 1)'(qreg_valid)) < (QueryWidth + 1)'(QueryDepth);
+  // The query space counts registers only, so that query_ready never reaches the stack port.
+  assign query_fire = qbuf_count != '0 && query_ready;
+  assign query_space =
+      (qbuf_count + (BufferWidth + 1)'(visit_pending)) <
+      (BufferWidth + 1)'(BufferDepth) &&
+      (q_count + (QueryWidth + 1)'(qbuf_count) + (QueryWidth + 1)'(visit_pending)) <
+      (QueryWidth + 1)'(QueryDepth);
   assign visit_read = state == S_SEARCH && !push && visit_ptr < push_ptr && query_space;
 
-  // A push that the visit pointer is waiting for goes to the query register at once and skips
+  // A push that the visit pointer is waiting for goes to the query buffer at once and skips
   // the stack read.
-  assign visit_bypass = push && !overflow && visit_ptr == push_ptr && query_space;
+  assign visit_bypass = push && !overflow && visit_ptr == push_ptr && !visit_pending && query_space;
   assign walk_read = state == S_WALK && walk_ptr != '0 &&
       (emit_count + (EmitWidth + 1)'(walk_pending)) < (EmitWidth + 1)'(EmitDepth);
 
@@ -313,7 +371,7 @@ module sar_peel_ctx
   );
 
   assign search_done = state == S_SEARCH && visit_ptr == push_ptr && !visit_pending &&
-      !qreg_valid && q_count == '0 && rob_count == '0 && !lane_valid;
+      qbuf_count == '0 && q_count == '0 && !cand_valid && rob_count == '0 && !lane_valid;
   assign link_needed = odd_total && has_link;
   assign walk_odd = walk_pending && (stack_rdata.defect ^ residual[walk_index]);
   assign walk_end = state == S_WALK && walk_ptr == '0 && !walk_pending;
@@ -400,7 +458,7 @@ module sar_peel_ctx
     end else if (allocate) begin
       lane_valid <= 1'b1;
       lane_op <= UF_PEEL;
-      lane_a <= vertex_index(target);
+      lane_a <= vertex_index(cand_target);
       lane_tag <= {KindPeel, (TagWidth - 2 - RobWidth)'(0), rob_tail};
     end else if (lane_fire) begin
       lane_valid <= 1'b0;
@@ -455,36 +513,93 @@ module sar_peel_ctx
 
   // residual parity of every stack entry
   // An odd cluster toggles its link vertex before the walk, so the walk itself emits the tree
-  // path from the link vertex to the seed and leaves the seed even.
-  always_ff @(posedge clk) begin
-    if (start) begin
-      residual <= '0;
-    end else if (state == S_LINK && link_needed && emit_count != (EmitWidth + 1)'(EmitDepth)) begin
-      residual[link_index] <= !residual[link_index];
-    end else if (walk_odd) begin
-      residual[stack_rdata.parent] <= !residual[stack_rdata.parent];
+  // path from the link vertex to the seed and leaves the seed even. Each entry decodes its own
+  // toggle, so that no read by a late index comes before the write.
+  assign link_toggle = state == S_LINK && link_needed && emit_count != (EmitWidth + 1)'(EmitDepth);
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      residual_toggle[i] = (link_toggle && link_index == index_t'(i)) ||
+          (walk_odd && stack_rdata.parent == index_t'(i));
     end
   end
 
-  // query register
-  assign query_valid  = qreg_valid;
-  assign query_vertex = qreg_vertex;
+  always_ff @(posedge clk) begin
+    if (start) begin
+      residual <= '0;
+    end else begin
+      residual <= residual ^ residual_toggle;
+    end
+  end
+
+  // query buffer
+  assign query_valid = qbuf_count != '0;
+  assign query_vertex = qbuf[qbuf_rd_ptr].vertex;
+  assign qbuf_push = visit_pending || visit_bypass;
+
+  always_comb begin
+    if (visit_pending) begin
+      qbuf_push_data = '{
+          vertex: stack_rdata.vertex,
+          index: visit_index,
+          tree_edge: stack_rdata.tree_edge
+      };
+    end else begin
+      qbuf_push_data = '{
+          vertex: rob_vertex[rob_head],
+          index: push_ptr,
+          tree_edge: rob_edge[rob_head]
+      };
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      qreg_valid <= 1'b0;
-    end else if (visit_pending) begin
-      qreg_valid  <= 1'b1;
-      qreg_vertex <= stack_rdata.vertex;
-      qreg_index  <= visit_index;
-      qreg_tree   <= stack_rdata.tree_edge;
-    end else if (visit_bypass) begin
-      qreg_valid  <= 1'b1;
-      qreg_vertex <= rob_vertex[rob_head];
-      qreg_index  <= push_ptr;
-      qreg_tree   <= rob_edge[rob_head];
-    end else if (query_fire) begin
-      qreg_valid <= 1'b0;
+      qbuf_rd_ptr <= '0;
+      qbuf_wr_ptr <= '0;
+      qbuf_count  <= '0;
+    end else begin
+      if (qbuf_push) begin
+        qbuf[qbuf_wr_ptr] <= qbuf_push_data;
+        qbuf_wr_ptr <= qbuf_wr_ptr + 1'b1;
+      end
+      if (query_fire) begin
+        qbuf_rd_ptr <= qbuf_rd_ptr + 1'b1;
+      end
+      qbuf_count <= qbuf_count + (BufferWidth + 1)'(qbuf_push) - (BufferWidth + 1)'(query_fire);
+    end
+  end
+
+  // reach candidate
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cand_valid <= 1'b0;
+    end else if (cand_room) begin
+      cand_valid <= cand_load;
+    end
+  end
+
+  // Loading on room alone, whether or not a target is ready, keeps the head select off the load
+  // enable.
+  always_ff @(posedge clk) begin
+    if (cand_room) begin
+      cand_target <= next_target;
+      cand_edge   <= next_edge;
+      cand_parent <= q_index[q_head_ptr];
+    end
+  end
+
+  // The tree edge of the entry at the fill pointer is kept in a register, because the response
+  // compares against it and the queue read would lengthen the path into the candidate.
+  assign fill_next_ptr = q_fill_ptr + QueryWidth'(fill);
+
+  always_ff @(posedge clk) begin
+    if (query_fire && q_alloc_ptr == fill_next_ptr) begin
+      fill_tree  <= qbuf[qbuf_rd_ptr].tree_edge;
+      fill_child <= qbuf[qbuf_rd_ptr].index != '0;
+    end else begin
+      fill_tree  <= q_tree[fill_next_ptr];
+      fill_child <= q_index[fill_next_ptr] != '0;
     end
   end
 
@@ -500,20 +615,18 @@ module sar_peel_ctx
       head_fresh <= 1'b1;
     end else begin
       if (query_fire) begin
-        q_index[q_alloc_ptr] <= qreg_index;
-        q_tree[q_alloc_ptr] <= qreg_tree;
+        q_index[q_alloc_ptr] <= qbuf[qbuf_rd_ptr].index;
+        q_tree[q_alloc_ptr] <= qbuf[qbuf_rd_ptr].tree_edge;
         q_alloc_ptr <= q_alloc_ptr + 1'b1;
       end
-      if (edges_valid && q_waiting != '0) begin
+      if (fill) begin
+        q_ops[q_fill_ptr] <= fill_ops;
         for (int unsigned s = 0; s < IncidentSlots; s++) begin
-          q_ops[q_fill_ptr][s] <= edges[s].valid && edges[s].state.grown &&
-              !edges[s].other_boundary && edges[s].other != seed &&
-              !(q_index[q_fill_ptr] != '0 && edges[s].edge_ref == q_tree[q_fill_ptr]);
           q_other[q_fill_ptr][s] <= edges[s].other;
-          q_edge[q_fill_ptr][s] <= edges[s].edge_ref;
+          q_edge[q_fill_ptr][s]  <= edges[s].edge_ref;
         end
         q_filled[q_fill_ptr] <= 1'b1;
-        q_fill_ptr <= q_fill_ptr + 1'b1;
+        q_fill_ptr <= fill_next_ptr;
       end
       if (advance) begin
         rest_mask  <= cur_mask & ~low_bit;
@@ -523,9 +636,12 @@ module sar_peel_ctx
         q_filled[q_head_ptr] <= 1'b0;
         q_head_ptr <= q_head_ptr + 1'b1;
       end
-      q_count <= q_count + (QueryWidth + 1)'(query_fire) - (QueryWidth + 1)'(pop);
-      q_waiting <= q_waiting + (QueryWidth + 1)'(query_fire) -
-          (QueryWidth + 1)'(edges_valid && q_waiting != '0);
+      if (query_fire && !pop) begin
+        q_count <= q_count + 1'b1;
+      end else if (pop && !query_fire) begin
+        q_count <= q_count - 1'b1;
+      end
+      q_waiting <= q_waiting + (QueryWidth + 1)'(query_fire) - (QueryWidth + 1)'(fill);
     end
   end
 
@@ -540,9 +656,9 @@ module sar_peel_ctx
       if (allocate) begin
         rob_valid[rob_tail] <= 1'b1;
         rob_done[rob_tail] <= 1'b0;
-        rob_vertex[rob_tail] <= target;
-        rob_edge[rob_tail] <= target_edge;
-        rob_parent[rob_tail] <= q_index[q_head_ptr];
+        rob_vertex[rob_tail] <= cand_target;
+        rob_edge[rob_tail] <= cand_edge;
+        rob_parent[rob_tail] <= cand_parent;
         rob_tail <= rob_tail + 1'b1;
       end
       if (rsp_peel && rob_valid[rsp_slot]) begin
@@ -566,7 +682,7 @@ module sar_peel_ctx
   always_comb begin
     emit_push = 1'b0;
     emit_push_edge = stack_rdata.tree_edge;
-    if (state == S_LINK && link_needed && emit_count != (EmitWidth + 1)'(EmitDepth)) begin
+    if (link_toggle) begin
       emit_push = 1'b1;
       emit_push_edge = link_edge;
     end else if (walk_odd) begin

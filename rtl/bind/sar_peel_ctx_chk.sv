@@ -5,6 +5,7 @@ module sar_peel_ctx_chk
     parameter int unsigned RobDepth = 8,
     parameter int unsigned QueryDepth = 4,
     parameter int unsigned EmitDepth = 4,
+    localparam int unsigned BufferDepth = 2,
     localparam int unsigned IndexWidth = $clog2(Depth + 1)
 ) (
     input logic clk,
@@ -36,10 +37,18 @@ module sar_peel_ctx_chk
 
     input logic [IndexWidth-1:0] push_ptr,
     input logic [IndexWidth-1:0] visit_ptr,
+    input logic [$clog2(BufferDepth):0] qbuf_count,
+    input logic qbuf_push,
     input logic [$clog2(QueryDepth):0] q_count,
     input logic [$clog2(QueryDepth):0] q_waiting,
+    input logic fill_shadow_match,
     input logic [$clog2(RobDepth):0] rob_count,
     input logic [$clog2(EmitDepth):0] emit_count,
+    input logic head_bypass,
+    input logic head_at_fill,
+    input logic cand_valid,
+    input logic cand_load,
+    input logic issue,
     input logic allocate,
     input logic rob_full,
 
@@ -47,6 +56,9 @@ module sar_peel_ctx_chk
     input logic walk_end,
     input logic seed_odd
 );
+
+  localparam int unsigned BufferCountWidth = $clog2(BufferDepth) + 1;
+  localparam int unsigned QueryCountWidth = $clog2(QueryDepth) + 1;
 
   default clocking @(posedge clk);
   endclocking
@@ -87,6 +99,19 @@ module sar_peel_ctx_chk
   assert property (q_count <= ($clog2(QueryDepth) + 1)'(QueryDepth) && q_waiting <= q_count)
   else $error("response queue holds %0d entries, %0d waiting", q_count, q_waiting);
 
+  a_query_buffer :
+  assert property (qbuf_count <= BufferCountWidth'(BufferDepth) &&
+      !(qbuf_push && qbuf_count == BufferCountWidth'(BufferDepth)))
+  else $error("query buffer overflow");
+
+  a_query_total :
+  assert property (q_count + QueryCountWidth'(qbuf_count) <= QueryCountWidth'(QueryDepth))
+  else $error("%0d queries held for a response queue of %0d", q_count + qbuf_count, QueryDepth);
+
+  a_fill_tree :
+  assert property (q_waiting != '0 |-> fill_shadow_match)
+  else $error("tree edge register differs from the entry at the fill pointer");
+
   a_rob_bound :
   assert property (rob_count <= ($clog2(RobDepth) + 1)'(RobDepth) && !(allocate && rob_full))
   else $error("reorder buffer overflow");
@@ -102,6 +127,20 @@ module sar_peel_ctx_chk
   a_stack_empty_when_idle :
   assert property (searching |-> push_ptr != '0)
   else $error("search running on an empty stack");
+
+  // a response goes straight to the candidate only for the head entry
+  a_bypass_head :
+  assert property (head_bypass |-> head_at_fill)
+  else $error("response taken past the head of the response queue");
+
+  // the candidate is loaded only when it leaves or is empty
+  a_candidate_held :
+  assert property (cand_valid && !issue |-> !cand_load)
+  else $error("reach candidate overwritten before it was issued");
+
+  a_issue_candidate :
+  assert property (issue |-> cand_valid)
+  else $error("reach request issued without a candidate");
 
   // a seed left odd must have a boundary link
   a_link_present :
