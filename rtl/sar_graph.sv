@@ -27,11 +27,11 @@ module sar_graph
   logic vtx_cand_valid;
   bank_mask_t vtx_cand_need;
   bank_addr_t vtx_cand_addr[Banks];
-  logic vtx_cand_expand;
-  logic [IncidentSlots-1:0] vtx_cand_slot_valid;
-  bank_t vtx_cand_slot_bank[IncidentSlots];
-  pos_t vtx_cand_slot_pos[IncidentSlots];
-  edge_class_t vtx_cand_slot_class[IncidentSlots];
+  logic vtx_read_expand;
+  logic [IncidentSlots-1:0] vtx_read_slot_valid;
+  bank_t vtx_read_slot_bank[IncidentSlots];
+  pos_t vtx_read_slot_pos[IncidentSlots];
+  edge_class_t vtx_read_slot_class[IncidentSlots];
   logic vtx_rsp_valid;
   logic vtx_rsp_source;
   tag_t vtx_rsp_tag;
@@ -67,12 +67,13 @@ module sar_graph
   logic [Banks-1:0] issue_valid;
   logic [Banks-1:0] issue_vertex;
   bank_addr_t issue_addr[Banks];
-  logic [IncidentSlots-1:0] issue_slot_hit[Banks];
+  logic [IncidentSlots-1:0] read_slot_hit[Banks];
   edge_op_e issue_op[Banks];
   pos_t issue_pos[Banks];
   edge_state_t issue_wdata[Banks];
   edge_state_t bank_slot_state[Banks][IncidentSlots];
   edge_state_t bank_lane_state[Banks];
+  bank_mask_t bank_reserved;
   bank_mask_t write_busy;
   logic [Banks-1:0] bank_active;
 
@@ -111,12 +112,12 @@ module sar_graph
       .cand_valid(vtx_cand_valid),
       .cand_need(vtx_cand_need),
       .cand_addr(vtx_cand_addr),
-      .cand_expand(vtx_cand_expand),
-      .cand_slot_valid(vtx_cand_slot_valid),
-      .cand_slot_bank(vtx_cand_slot_bank),
-      .cand_slot_pos(vtx_cand_slot_pos),
-      .cand_slot_class(vtx_cand_slot_class),
       .grant(grant[VertexRequester]),
+      .read_expand(vtx_read_expand),
+      .read_slot_valid(vtx_read_slot_valid),
+      .read_slot_bank(vtx_read_slot_bank),
+      .read_slot_pos(vtx_read_slot_pos),
+      .read_slot_class(vtx_read_slot_class),
       .bank_slot_state(bank_slot_state),
       .rsp_valid(vtx_rsp_valid),
       .rsp_source(vtx_rsp_source),
@@ -206,11 +207,12 @@ module sar_graph
       .flush(flush),
       .request(request),
       .need(need),
-      .write_busy(write_busy),
+      .reserved(bank_reserved),
       .grant(grant)
   );
 
-  // issue to the banks; the scheduler grants each bank to at most one requester
+  // issue to the banks
+  // The scheduler grants each bank to at most one requester.
   always_comb begin
     for (int unsigned b = 0; b < Banks; b++) begin
       issue_vertex[b] = grant[VertexRequester] && vtx_cand_need[b];
@@ -220,7 +222,7 @@ module sar_graph
       issue_pos[b] = '0;
       issue_wdata[b] = '0;
       for (int unsigned k = 0; k < IncidentSlots; k++) begin
-        issue_slot_hit[b][k] = vtx_cand_slot_valid[k] && vtx_cand_slot_bank[k] == bank_t'(b);
+        read_slot_hit[b][k] = vtx_read_slot_valid[k] && vtx_read_slot_bank[k] == bank_t'(b);
       end
       for (int unsigned l = 0; l < Lanes; l++) begin
         if (grant[l+1] && lane_cand_bank[l] == bank_t'(b)) begin
@@ -244,20 +246,21 @@ module sar_graph
         .issue_valid(issue_valid[b]),
         .issue_vertex(issue_vertex[b]),
         .issue_addr(issue_addr[b]),
-        .issue_expand(vtx_cand_expand),
-        .issue_slot_hit(issue_slot_hit[b]),
-        .issue_slot_pos(vtx_cand_slot_pos),
-        .issue_slot_class(vtx_cand_slot_class),
         .issue_op(issue_op[b]),
         .issue_pos(issue_pos[b]),
         .issue_wdata(issue_wdata[b]),
+        .read_expand(vtx_read_expand),
+        .read_slot_hit(read_slot_hit[b]),
+        .read_slot_pos(vtx_read_slot_pos),
+        .read_slot_class(vtx_read_slot_class),
         .slot_state(bank_slot_state[b]),
         .lane_state(bank_lane_state[b]),
+        .reserved(bank_reserved[b]),
         .write_busy(write_busy[b]),
         .active(bank_active[b])
     );
   end
 
-  assign ctrl.graph_idle = !vtx_busy && lane_busy == '0 && bank_active == '0;
+  assign ctrl.graph_idle = !vtx_busy && lane_busy == '0 && bank_active == '0 && write_busy == '0;
 
 endmodule

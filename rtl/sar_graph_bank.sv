@@ -11,17 +11,19 @@ module sar_graph_bank
     input logic issue_valid,
     input logic issue_vertex,
     input bank_addr_t issue_addr,
-    input logic issue_expand,
-    input logic [IncidentSlots-1:0] issue_slot_hit,
-    input pos_t issue_slot_pos[IncidentSlots],
-    input edge_class_t issue_slot_class[IncidentSlots],
     input edge_op_e issue_op,
     input pos_t issue_pos,
     input edge_state_t issue_wdata,
 
+    input logic read_expand,
+    input logic [IncidentSlots-1:0] read_slot_hit,
+    input pos_t read_slot_pos[IncidentSlots],
+    input edge_class_t read_slot_class[IncidentSlots],
+
     output edge_state_t slot_state[IncidentSlots],
     output edge_state_t lane_state,
 
+    output logic reserved,
     output logic write_busy,
     output logic active
 );
@@ -32,6 +34,16 @@ module sar_graph_bank
   ) ram ();
 
   logic [BankDepth-1:0] word_valid_q;
+
+  // read stage
+  logic read_valid_q;
+  logic read_vertex_q;
+  bank_addr_t port_addr_q;
+  edge_op_e read_op_q;
+  pos_t read_pos_q;
+  edge_state_t read_wdata_q;
+  logic read_may_write;
+  logic reserved_q;
 
   // data stage
   logic data_valid_q;
@@ -45,10 +57,10 @@ module sar_graph_bank
   pos_t data_pos_q;
   edge_state_t data_wdata_q;
   logic data_word_valid_q;
+  logic data_forward_q;
 
   // write-back stage
   logic wb_valid_q;
-  bank_addr_t wb_addr_q;
   word_t wb_word_q;
 
   logic forward;
@@ -59,10 +71,55 @@ module sar_graph_bank
   weight_t expand_weight[WordSlots];
   weight_t slot_weight[IncidentSlots];
 
+  // read stage
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      read_vertex_q <= issue_vertex;
+      read_op_q <= issue_op;
+      read_pos_q <= issue_pos;
+      read_wdata_q <= issue_wdata;
+    end
+  end
+
+  // port address
+  // It takes the write-back address whenever the data stage may write, because the scheduler
+  // grants no read into that cycle.
+  always_ff @(posedge clk) begin
+    if (reserved_q) begin
+      port_addr_q <= data_addr_q;
+    end else if (issue_valid) begin
+      port_addr_q <= issue_addr;
+    end
+  end
+
+  // An access that may write reserves the port for the cycle after its data stage. Whether it
+  // writes is known too late to hold off the read that the scheduler grants in that data stage,
+  // so a reserved cycle without a write stays unused.
+  assign read_may_write = read_vertex_q ? read_expand :
+      read_op_q == EDGE_WRITE || read_op_q == EDGE_UNFREEZE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      reserved_q <= 1'b0;
+    end else begin
+      reserved_q <= read_valid_q && read_may_write;
+    end
+  end
+
+  assign reserved = reserved_q;
+
   // port
-  assign ram.req = issue_valid || wb_valid_q;
+  assign ram.req = read_valid_q || wb_valid_q;
   assign ram.we = wb_valid_q;
-  assign ram.addr = wb_valid_q ? wb_addr_q : issue_addr;
+  assign ram.addr = port_addr_q;
   assign ram.wdata = wb_word_q;
 
   sar_ram_sp #(
@@ -78,37 +135,38 @@ module sar_graph_bank
     if (!rst_n || clear) begin
       word_valid_q <= '0;
     end else if (wb_valid_q) begin
-      word_valid_q[wb_addr_q] <= 1'b1;
+      word_valid_q[port_addr_q] <= 1'b1;
     end
   end
 
-  // issue to data stage
+  // data stage
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       data_valid_q <= 1'b0;
     end else begin
-      data_valid_q <= issue_valid;
+      data_valid_q <= read_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue_valid) begin
-      data_vertex_q <= issue_vertex;
-      data_addr_q <= issue_addr;
-      data_expand_q <= issue_expand;
-      data_slot_hit_q <= issue_slot_hit;
-      data_slot_pos_q <= issue_slot_pos;
-      data_slot_class_q <= issue_slot_class;
-      data_op_q <= issue_op;
-      data_pos_q <= issue_pos;
-      data_wdata_q <= issue_wdata;
-      data_word_valid_q <= word_valid_q[issue_addr];
+    if (read_valid_q) begin
+      data_vertex_q <= read_vertex_q;
+      data_addr_q <= port_addr_q;
+      data_expand_q <= read_expand;
+      data_slot_hit_q <= read_slot_hit;
+      data_slot_pos_q <= read_slot_pos;
+      data_slot_class_q <= read_slot_class;
+      data_op_q <= read_op_q;
+      data_pos_q <= read_pos_q;
+      data_wdata_q <= read_wdata_q;
+      data_word_valid_q <= word_valid_q[port_addr_q];
+      data_forward_q <= port_addr_q == data_addr_q;
     end
   end
 
   // The word read right after a read-modify-write of the same word is stale, because the write
   // lands one cycle later. It is replaced by the word being written.
-  assign forward = wb_valid_q && wb_addr_q == data_addr_q;
+  assign forward = wb_valid_q && data_forward_q;
 
   always_comb begin
     if (forward) begin
@@ -170,15 +228,15 @@ module sar_graph_bank
   end
 
   // results: the state before the update, with a fresh edge's stored weight
+  // The slots of one query hold distinct places of the word, so a fresh slot is stored with its
+  // own class weight and the modified word need not be read back.
   always_comb begin
     edge_state_t prior;
-    edge_state_t updated;
 
     for (int unsigned k = 0; k < IncidentSlots; k++) begin
-      prior   = old_word[data_slot_pos_q[k]*StateWidth+:StateWidth];
-      updated = new_word[data_slot_pos_q[k]*StateWidth+:StateWidth];
+      prior = old_word[data_slot_pos_q[k]*StateWidth+:StateWidth];
       if (data_expand_q && !prior.stored) begin
-        prior.remaining = updated.remaining;
+        prior.remaining = slot_weight[k];
       end
       if (data_valid_q && data_vertex_q && data_slot_hit_q[k]) begin
         slot_state[k] = prior;
@@ -201,12 +259,11 @@ module sar_graph_bank
 
   always_ff @(posedge clk) begin
     if (data_valid_q) begin
-      wb_addr_q <= data_addr_q;
       wb_word_q <= new_word;
     end
   end
 
   assign write_busy = wb_valid_q;
-  assign active = data_valid_q || wb_valid_q;
+  assign active = read_valid_q || data_valid_q;
 
 endmodule

@@ -32,39 +32,91 @@ module sar_graph_lane
     output logic busy
 );
 
-  store_loc_t req_loc;
+  typedef struct packed {
+    store_loc_t loc;
+    edge_op_e op;
+    edge_state_t wdata;
+    logic source;
+    tag_t tag;
+  } lane_entry_t;
+
+  lane_entry_t incoming;
+  logic take;
   logic advance;
 
-  logic cand_source_q;
-  tag_t cand_tag_q;
+  logic skid_valid_q;
+  lane_entry_t skid_q;
+  lane_entry_t cand_q;
+
+  logic read_valid_q;
+  logic read_source_q;
+  bank_t read_bank_q;
+  tag_t read_tag_q;
 
   logic data_valid_q;
   logic data_source_q;
   bank_t data_bank_q;
   tag_t data_tag_q;
 
-  assign req_loc   = store_loc(req_edge);
-  assign advance   = !cand_valid || grant;
-  assign req_ready = advance && !flush;
+  assign incoming = '{
+          loc: store_loc(req_edge),
+          op: req_op,
+          wdata: req_wdata,
+          source: req_source,
+          tag: req_tag
+      };
 
-  // candidate
+  // The request is taken whenever the skid register is empty, so that req_ready does not
+  // depend on the bank grant. A request that meets a waiting candidate waits in the skid register.
+  assign req_ready = !skid_valid_q && !flush;
+  assign take = req_valid && req_ready;
+  assign advance = !cand_valid || grant;
+
+  // skid and candidate
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      cand_valid <= 1'b0;
+      skid_valid_q <= 1'b0;
+      cand_valid   <= 1'b0;
     end else if (advance) begin
-      cand_valid <= req_valid;
+      skid_valid_q <= 1'b0;
+      cand_valid   <= skid_valid_q || take;
+    end else if (take) begin
+      skid_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && req_valid) begin
-      cand_bank <= req_loc.bank;
-      cand_addr <= req_loc.addr;
-      cand_pos <= req_loc.pos;
-      cand_op <= req_op;
-      cand_wdata <= req_wdata;
-      cand_source_q <= req_source;
-      cand_tag_q <= req_tag;
+    if (take && !advance) begin
+      skid_q <= incoming;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && (skid_valid_q || take)) begin
+      cand_q <= skid_valid_q ? skid_q : incoming;
+    end
+  end
+
+  assign cand_bank  = cand_q.loc.bank;
+  assign cand_addr  = cand_q.loc.addr;
+  assign cand_pos   = cand_q.loc.pos;
+  assign cand_op    = cand_q.op;
+  assign cand_wdata = cand_q.wdata;
+
+  // read stage
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= cand_valid && grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_valid) begin
+      read_source_q <= cand_q.source;
+      read_bank_q <= cand_q.loc.bank;
+      read_tag_q <= cand_q.tag;
     end
   end
 
@@ -73,15 +125,15 @@ module sar_graph_lane
     if (!rst_n || flush) begin
       data_valid_q <= 1'b0;
     end else begin
-      data_valid_q <= cand_valid && grant;
+      data_valid_q <= read_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cand_valid && grant) begin
-      data_source_q <= cand_source_q;
-      data_bank_q <= cand_bank;
-      data_tag_q <= cand_tag_q;
+    if (read_valid_q) begin
+      data_source_q <= read_source_q;
+      data_bank_q <= read_bank_q;
+      data_tag_q <= read_tag_q;
     end
   end
 
@@ -102,6 +154,6 @@ module sar_graph_lane
     end
   end
 
-  assign busy = cand_valid || data_valid_q || rsp_valid;
+  assign busy = skid_valid_q || cand_valid || read_valid_q || data_valid_q || rsp_valid;
 
 endmodule

@@ -18,12 +18,13 @@ module sar_graph_vtx
     output logic cand_valid,
     output bank_mask_t cand_need,
     output bank_addr_t cand_addr[Banks],
-    output logic cand_expand,
-    output logic [IncidentSlots-1:0] cand_slot_valid,
-    output bank_t cand_slot_bank[IncidentSlots],
-    output pos_t cand_slot_pos[IncidentSlots],
-    output edge_class_t cand_slot_class[IncidentSlots],
     input logic grant,
+
+    output logic read_expand,
+    output logic [IncidentSlots-1:0] read_slot_valid,
+    output bank_t read_slot_bank[IncidentSlots],
+    output pos_t read_slot_pos[IncidentSlots],
+    output edge_class_t read_slot_class[IncidentSlots],
 
     input edge_state_t bank_slot_state[Banks][IncidentSlots],
 
@@ -35,14 +36,22 @@ module sar_graph_vtx
     output logic busy
 );
 
+  typedef struct packed {
+    logic   source;
+    coord_t vertex;
+    logic   expand;
+    tag_t   tag;
+  } query_t;
+
+  query_t incoming;
+  logic take;
   logic advance;
 
   // request
+  logic skid_valid_q;
+  query_t skid_q;
   logic req_valid_q;
-  logic req_source_q;
-  coord_t req_vertex_q;
-  logic req_expand_q;
-  tag_t req_tag_q;
+  query_t req_q;
 
   // incident edges
   logic edges_valid_q;
@@ -56,12 +65,22 @@ module sar_graph_vtx
   // candidate
   logic cand_source_q;
   tag_t cand_tag_q;
+  logic cand_expand_q;
   incident_t cand_slot_q[IncidentSlots];
+  logic [IncidentSlots-1:0] cand_slot_valid_q;
+  bank_t cand_slot_bank_q[IncidentSlots];
+  pos_t cand_slot_pos_q[IncidentSlots];
 
   incident_t slot_meta[IncidentSlots];
   store_loc_t slot_loc[IncidentSlots];
   bank_mask_t slot_need;
   bank_addr_t slot_addr[Banks];
+
+  // read stage
+  logic read_valid_q;
+  logic read_source_q;
+  tag_t read_tag_q;
+  incident_t read_slot_q[IncidentSlots];
 
   // data stage
   logic data_valid_q;
@@ -70,24 +89,37 @@ module sar_graph_vtx
   incident_t data_slot_q[IncidentSlots];
   incident_t data_result[IncidentSlots];
 
-  assign advance   = !cand_valid || grant;
-  assign req_ready = advance && !flush;
+  assign incoming = '{source: req_source, vertex: req_vertex, expand: req_expand, tag: req_tag};
+
+  // The request is taken whenever the skid register is empty, so that req_ready does not
+  // depend on the bank grant. A request that meets a stalled pipeline waits in the skid register.
+  assign req_ready = !skid_valid_q && !flush;
+  assign take = req_valid && req_ready;
+  assign advance = !cand_valid || grant;
 
   // request
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      req_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
+      req_valid_q  <= 1'b0;
     end else if (advance) begin
-      req_valid_q <= req_valid;
+      skid_valid_q <= 1'b0;
+      req_valid_q  <= skid_valid_q || take;
+    end else if (take) begin
+      skid_valid_q <= req_valid_q;
+      req_valid_q  <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && req_valid) begin
-      req_source_q <= req_source;
-      req_vertex_q <= req_vertex;
-      req_expand_q <= req_expand;
-      req_tag_q <= req_tag;
+    if (take && !advance && req_valid_q) begin
+      skid_q <= incoming;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((skid_valid_q || take) && (advance || !req_valid_q)) begin
+      req_q <= skid_valid_q ? skid_q : incoming;
     end
   end
 
@@ -102,13 +134,13 @@ module sar_graph_vtx
 
   always_ff @(posedge clk) begin
     if (advance && req_valid_q) begin
-      edges_source_q <= req_source_q;
-      edges_vertex_q <= req_vertex_q;
-      edges_expand_q <= req_expand_q;
-      edges_tag_q <= req_tag_q;
-      edges_exist_q <= incident_valid(req_vertex_q, last_round, top_open);
+      edges_source_q <= req_q.source;
+      edges_vertex_q <= req_q.vertex;
+      edges_expand_q <= req_q.expand;
+      edges_tag_q <= req_q.tag;
+      edges_exist_q <= incident_valid(req_q.vertex, last_round, top_open);
       for (int unsigned k = 0; k < IncidentSlots; k++) begin
-        edges_ref_q[k] <= incident_edge(req_vertex_q, k);
+        edges_ref_q[k] <= incident_edge(req_q.vertex, k);
       end
     end
   end
@@ -162,21 +194,44 @@ module sar_graph_vtx
     if (advance && edges_valid_q) begin
       cand_source_q <= edges_source_q;
       cand_tag_q <= edges_tag_q;
-      cand_expand <= edges_expand_q;
+      cand_expand_q <= edges_expand_q;
       cand_need <= slot_need;
       cand_addr <= slot_addr;
       cand_slot_q <= slot_meta;
+      cand_slot_valid_q <= edges_exist_q;
       for (int unsigned k = 0; k < IncidentSlots; k++) begin
-        cand_slot_valid[k] <= edges_exist_q[k];
-        cand_slot_bank[k]  <= slot_loc[k].bank;
-        cand_slot_pos[k]   <= slot_loc[k].pos;
+        cand_slot_bank_q[k] <= slot_loc[k].bank;
+        cand_slot_pos_q[k]  <= slot_loc[k].pos;
       end
+    end
+  end
+
+  // read stage
+  // The copy follows the candidate whether or not it is granted, which keeps the grant off its
+  // enables.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= cand_valid && grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_valid) begin
+      read_source_q <= cand_source_q;
+      read_tag_q <= cand_tag_q;
+      read_expand <= cand_expand_q;
+      read_slot_q <= cand_slot_q;
+      read_slot_valid <= cand_slot_valid_q;
+      read_slot_bank <= cand_slot_bank_q;
+      read_slot_pos <= cand_slot_pos_q;
     end
   end
 
   always_comb begin
     for (int unsigned k = 0; k < IncidentSlots; k++) begin
-      cand_slot_class[k] = cand_slot_q[k].edge_class;
+      read_slot_class[k] = read_slot_q[k].edge_class;
     end
   end
 
@@ -185,15 +240,15 @@ module sar_graph_vtx
     if (!rst_n || flush) begin
       data_valid_q <= 1'b0;
     end else begin
-      data_valid_q <= cand_valid && grant;
+      data_valid_q <= read_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cand_valid && grant) begin
-      data_source_q <= cand_source_q;
-      data_tag_q <= cand_tag_q;
-      data_slot_q <= cand_slot_q;
+    if (read_valid_q) begin
+      data_source_q <= read_source_q;
+      data_tag_q <= read_tag_q;
+      data_slot_q <= read_slot_q;
     end
   end
 
@@ -224,6 +279,7 @@ module sar_graph_vtx
     end
   end
 
-  assign busy = req_valid_q || edges_valid_q || cand_valid || data_valid_q || rsp_valid;
+  assign busy = skid_valid_q || req_valid_q || edges_valid_q || cand_valid || read_valid_q ||
+      data_valid_q || rsp_valid;
 
 endmodule

@@ -75,5 +75,6 @@ bind sar_graph sar_graph_chk u_chk (
     .grant(grant),
     .need(need),
     .issue_valid(issue_valid),
+    .reserved(bank_reserved),
     .write_busy(write_busy)
 );

@@ -34,6 +34,7 @@ module sar_graph_chk
     input logic [RequesterCount-1:0] grant,
     input bank_mask_t need[RequesterCount],
     input logic [Banks-1:0] issue_valid,
+    input bank_mask_t reserved,
     input bank_mask_t write_busy
 );
 
@@ -265,10 +266,17 @@ module sar_graph_chk
   end
 
   a_grant_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) (granted_banks & write_busy) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (granted_banks & reserved) == '0)
   else begin
     failures++;
-    $error("bank read granted during its write-back");
+    $error("bank read granted into a reserved write-back cycle");
+  end
+
+  a_write_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (write_busy & ~$past(reserved)) == '0)
+  else begin
+    failures++;
+    $error("bank write-back without a reservation");
   end
 
   a_issue_matches_grant :
