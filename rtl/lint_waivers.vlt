@@ -16,7 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_grow_lane.sv" -match "*'edge_rsp_rda
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_grow_lane.sv" -match "*'retire_rec'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_grow_pkg.sv" -match "*'rec'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_peel_ctx.sv" -match "*'uf_rsp'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_graph_bank.sv" -match "*'updated'*"
 
 // the carry needs only the row and slot of the upper endpoint
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_commit.sv" -match "*'upper'*"
