@@ -71,17 +71,22 @@ stage   work
 request the request is registered
 edges   incident_edge and incident_valid for the nine slots
 place   class, endpoints, boundary flag, bank, address and word position of each slot
-issue   the bank scheduler grants the banks, the SRAM and the valid bit are read
+issue   the bank scheduler grants the banks and registers each bank's port
+read    the SRAM and the valid bit are read from the registered port
 data    the word is masked by its valid bit, the states are extracted, the new word formed
 write   the new word is written back if any state changed, and the response is driven
 ======= =================================================================================
 
 An edge-port request is registered with its place already computed, so it reaches the issue stage
-one cycle after it is taken. A vertex query reaches it three cycles after it is taken. The
-response follows two cycles after the issue in both cases.
+two cycles after it is taken, through a skid register that keeps the scheduler's grant out of
+req_ready. A vertex query reaches it four cycles after it is taken. The response follows three
+cycles after the issue in both cases.
 
-The scheduler serves the vertex requester and the four lanes in rotating order. Each bank takes at
-most one read per cycle and no read while its write-back is in progress. The requester at the head
+The scheduler serves the vertex requester and the four lanes in rotating order, with one fixed
+priority chain per head position selected by a one-hot head. Each bank takes at most one read per
+cycle. An access that may write (an expand, EDGE_WRITE or EDGE_UNFREEZE) reserves its bank for the
+cycle after its data stage, so the scheduler never sees the live write-back. A reserved cycle in
+which no write happens costs that bank one slot. The requester at the head
 of the order keeps its banks reserved while it waits, so a vertex query that needs four banks is
 not starved by lane traffic.
 
