@@ -95,6 +95,14 @@ win_end_failed  seq     the ending window failed
 A window opens when open_req is high, no window is open and the output queue has a free entry
 (queue_count below 2). The same cycle is ctrl.open and csr.apply.
 
+Growth lanes
+============
+
+Each of the four growth lanes owns a quarter of the boundary-edge store. New candidate edges are
+dealt to the lanes in turn, so the counts of edges the lanes have received since the last clear
+differ by at most one, and a window cannot run out of store entries in one lane while the others
+have room for more than a few entries.
+
 Seeding and the defect store (sar_defect_if, sar_seedrd_if)
 ===========================================================
 

@@ -102,7 +102,7 @@ Status      Meaning                                                          Cou
 killed      the bench failed on a check, an assertion or its cycle watchdog  kill
 survived    the bench passed                                                 failure
 no-build    the copy did not compile, and the row is to be removed           failure
-line gone   the line no longer reads as drawn, and the row is to be removed  failure
+line gone   no line of the file reads as drawn, and the row is to be removed  failure
 timeout     the wall-clock limit was reached                                 failure
 ==========  ===============================================================  ==========
 
@@ -135,3 +135,6 @@ sar_commit    0        0         ``unit-peel``
 ============  =======  ========  =====
 
 The outcome of each row is given by its status column.
+
+A drawn line that edits above it have moved is found again by its text when exactly one line of
+the file reads as drawn, so a row leaves the table only when its line has really changed.

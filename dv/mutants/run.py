@@ -69,7 +69,11 @@ def run_row(row, limit):
         lines = source.read().split('\n')
     number = int(row['line'])
     if number > len(lines) or lines[number - 1].strip() != row['old']:
-        return 'line gone', f'{row["file"]}:{number} no longer reads as drawn'
+        # a line that edits above it have moved is still the drawn line when it is the only one
+        places = [index + 1 for index, text in enumerate(lines) if text.strip() == row['old']]
+        if len(places) != 1:
+            return 'line gone', f'{row["file"]}:{number} no longer reads as drawn'
+        number = places[0]
     line = lines[number - 1]
     lines[number - 1] = line[:len(line) - len(line.lstrip())] + row['new']
     with open(path, 'w') as source:

@@ -31,6 +31,9 @@ module tb_grow;
   bit done_seen = 1'b0;
   longint unsigned total_steps = 0;
   longint unsigned total_grow_cycles = 0;
+  int unsigned dealt[Lanes];
+  int unsigned deal_spread = 0;
+  int unsigned deal_spread_max = 0;
 
   grow_ref model = new();
 
@@ -110,6 +113,27 @@ module tb_grow;
     if (ctrl.grow_done === 1'b1) begin
       done_seen <= 1'b1;
     end
+  end
+
+  // Each lane holds a quarter of the store, so the edges of the responses are dealt to the lanes
+  // in turn and no lane may run more than one edge ahead of another.
+  always @(posedge clk) begin
+    int unsigned most;
+    int unsigned least;
+    if (ctrl.clear === 1'b1) begin
+      foreach (dealt[i]) dealt[i] = 0;
+    end else begin
+      foreach (dealt[i]) begin
+        if (u_dut.lane_insert_valid[i] === 1'b1) dealt[i]++;
+      end
+    end
+    most  = dealt[0];
+    least = dealt[0];
+    foreach (dealt[i]) begin
+      if (dealt[i] > most) most = dealt[i];
+      if (dealt[i] < least) least = dealt[i];
+    end
+    if (most - least > deal_spread) deal_spread = most - least;
   end
 
   function automatic int unsigned checker_failures();
@@ -263,6 +287,7 @@ module tb_grow;
     windows++;
     ok = 1'b1;
     peak_used = 0;
+    deal_spread = 0;
     assertions = checker_failures();
     timed_out = 1'b0;
     set_weights(table_in);
@@ -365,6 +390,11 @@ module tb_grow;
       $error("%s: fail_edge expected", name);
       ok = 1'b0;
     end
+    if (deal_spread > 1) begin
+      $error("%s: a lane got %0d more edges than another", name, deal_spread);
+      ok = 1'b0;
+    end
+    if (deal_spread > deal_spread_max) deal_spread_max = deal_spread;
     if (u_uf.errors != 0 || u_graph.errors != 0) begin
       ok = 1'b0;
     end
@@ -500,6 +530,7 @@ module tb_grow;
              windows, passed, failed, total_steps, total_grow_cycles);
     $display("tb_grow: %0d re-walks, %0d edges frozen, %0d unfrozen, %0d dormant in lane 0",
              rewalks, freezes, unfreezes, dormant);
+    $display("tb_grow: edges dealt to the lanes in turn, largest lead %0d edge", deal_spread_max);
     if (failed != 0) begin
       $error("tb_grow: FAIL");
     end else begin

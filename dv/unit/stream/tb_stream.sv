@@ -301,6 +301,7 @@ module tb_stream;
   int unsigned seq_err_pulses = 0;
   int unsigned seq_phase_hits[8];
   int unsigned seq_close_hits = 0;
+  int unsigned seq_close_idle = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -347,6 +348,7 @@ module tb_stream;
         seq_phase_hits[ctrl.phase]++;
         if (win.seq_close) seq_close_hits++;
       end
+      if (win.seq_close && ctrl.phase == PHASE_IDLE) seq_close_idle++;
 
       if (ctrl.open) begin
         opened++;
@@ -657,6 +659,11 @@ module tb_stream;
 
   initial begin
     int unsigned base;
+    int unsigned pulses_dropped;
+    int unsigned pulses_seq_err;
+    int unsigned model_dropped;
+    int unsigned model_seq_errors;
+    int unsigned waited;
     for (int i = 0; i < MaxWindows; i++) inject[i] = INJECT_NONE;
     csr.shadow_budget = 16'(BudgetReset);
     csr.generation = '0;
@@ -821,6 +828,46 @@ module tb_stream;
     drain();
     $display("index wrap: %0d records", committed);
 
+    // A beat dropped in the cycle before reset leaves its pulses in the flops that reset must
+    // clear, so nothing of it may be counted after reset.
+    run_rounds(0, 3, 1'b1, 30, 0);
+    drain();
+    pulses_dropped = dropped_pulses;
+    pulses_seq_err = seq_err_pulses;
+    model_dropped = m_dropped;
+    model_seq_errors = m_seq_errors;
+    send(5, random_meas(30), 1'b0, 1);
+    do_reset(3);
+    check(m_dropped == model_dropped + 1 && m_seq_errors == model_seq_errors + 1,
+          "dropped before reset: the beat was not a dropped sequence error");
+    repeat (4) @(posedge clk);
+    check(dropped_pulses == pulses_dropped, "dropped before reset: drop counted after reset");
+    check(seq_err_pulses == pulses_seq_err,
+          "dropped before reset: sequence error counted after reset");
+    m_dropped = model_dropped;
+    m_seq_errors = model_seq_errors;
+    run_rounds(0, 30, 1'b1, 30, 0);
+    drain();
+    $display("dropped before reset: %0d records", committed);
+
+    // a sequence error while the next window waits for a record slot, with no window open
+    stall_left = 3000;
+    run_rounds(0, 39, 1'b0, 30, 0);
+    waited = 0;
+    while (!(ctrl.phase == PHASE_IDLE && ctrl.queue_count == 2'd2 && win.open_req) &&
+           waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (3) @(posedge clk);
+    check(ctrl.phase == PHASE_IDLE && csr.run_open && csr.slots_held == 2'd1,
+          "error with no window open: the next window did not wait");
+    send(100, random_meas(30), 1'b0, 2);
+    drain();
+    check(seq_close_idle == 0, $sformatf(
+          "error with no window open: seq_close raised %0d times", seq_close_idle));
+    $display("error with no window open: %0d records", committed);
+
     // random mix
     for (int trial = 0; trial < 40; trial++) begin
       if ($urandom_range(3) == 0) stall_left = $urandom_range(50, 3000);
@@ -833,6 +880,8 @@ module tb_stream;
 
     check(phases_hit(), "a sequence error was not seen in every window phase");
     check(seq_close_hits != 0, "no open unready window became the closing window");
+    check(seq_close_idle == 0, $sformatf(
+          "seq_close raised %0d times with no window open", seq_close_idle));
     check(
         causes_seen[CAUSE_BUDGET] != 0 && causes_seen[CAUSE_DEFECT] != 0 &&
           causes_seen[CAUSE_SEQUENCE] != 0 && causes_seen[CAUSE_EDGE] != 0 &&

@@ -90,6 +90,10 @@ module tb_uf;
   bit stale_present;
   tag_t stale_tag;
 
+  // vertices whose next find must start one hop below the root
+  bit one_hop[int unsigned];
+  int unsigned one_hop_seen;
+
   // claims
   int unsigned claims_free;
   bit trace;
@@ -99,6 +103,7 @@ module tb_uf;
   logic [Banks-1:0] bank_write;
   logic [Banks-1:0] bank_compress;
   logic [Banks-1:0] bank_queued;
+  vertex_t bank_vertex[Banks];
   logic [ContextCount-1:0] slot_a_done;
   logic [ContextCount-1:0] slot_b_done;
   vertex_t slot_a_vertex[ContextCount];
@@ -108,6 +113,7 @@ module tb_uf;
     assign bank_compress[k] = u_dut.g_bank[k].u_bank.mem_enable &&
         u_dut.g_bank[k].u_bank.mem_kind_q == sar_uf_pkg::ACCESS_COMPRESS;
     assign bank_queued[k] = u_dut.g_bank[k].u_bank.queue_count_q != '0;
+    assign bank_vertex[k] = u_dut.g_bank[k].u_bank.mem_vertex_q;
   end
 
   for (genvar c = 0; c < ContextCount; c++) begin : g_context_probe
@@ -217,6 +223,13 @@ module tb_uf;
         expect_true(rsp.root_rec_a == rec_a, $sformatf("find %0d root record", req.a), lane, tag);
         expect_true(model_find(rsp.self_a.parent) == ra, $sformatf("find %0d own parent", req.a),
                     lane, tag);
+        if (one_hop.exists(int'(req.a))) begin
+          expect_true(rsp.self_a.parent == ra, $sformatf(
+                      "find %0d starts at parent %0d, not at root %0d", req.a, rsp.self_a.parent, ra
+                      ), lane, tag);
+          one_hop.delete(int'(req.a));
+          one_hop_seen++;
+        end
       end
       UF_UNITE: begin
         if (latency > unite_latency_max) begin
@@ -425,6 +438,12 @@ module tb_uf;
         late_writes++;
       end
       compress_writes += $countones(bank_compress);
+      for (int k = 0; k < Banks; k++) begin
+        if (bank_compress[k]) begin
+          expect_true(model[bank_vertex[k]].parent != bank_vertex[k], $sformatf(
+                      "bank %0d: compression write to root %0d", k, bank_vertex[k]), 0, 0);
+        end
+      end
       if (ctrl.phase != PHASE_SEED && ctrl.phase != PHASE_GROW && |bank_compress) begin
         peel_compress_writes++;
       end
@@ -690,6 +709,41 @@ module tb_uf;
     finish_case("compression queued at the end of growth", start_errors);
   endtask
 
+  // A find or unite that climbs two hops rewrites its starting vertex, operand b included, so
+  // the next find of that vertex starts one hop below the root. The idle gaps move the compression
+  // queue through its entries.
+  task automatic one_hop_case();
+    int unsigned start_errors;
+    int unsigned deep;
+
+    start_errors = errors;
+    new_window();
+    set_phase(PHASE_GROW);
+    issue_percent = 100;
+    build_deep(1500, 12);
+    one_hop_seen = 0;
+    for (int g = 0; g < 12; g++) begin
+      deep = 1500 + 8 * g + 3;
+      expect_true(model[deep].parent != model_find(deep), "one hop: vertex not two hops deep", 0,
+                  0);
+      if (g % 3 == 0) begin
+        issue(g % Lanes, UF_FIND, deep);
+      end else if (g % 3 == 1) begin
+        issue(g % Lanes, UF_UNITE, 1700 + g, deep);
+      end else begin
+        issue(g % Lanes, UF_UNITE, 1700 + g, deep);
+        issue((g + 1) % Lanes, UF_UNITE, deep - 2, BoundaryVertex);
+      end
+      drain();
+      step(g);
+      one_hop[deep] = 1'b1;
+      issue((g + 2) % Lanes, UF_FIND, deep);
+      drain();
+    end
+    expect_true(one_hop_seen == 12 && one_hop.size() == 0, "one hop: finds missing", 0, 0);
+    finish_case("compressed vertex one hop below its root", start_errors);
+  endtask
+
   // seed, claim and peel updates
   task automatic seed_claim_peel_case();
     int unsigned start_errors;
@@ -886,6 +940,7 @@ module tb_uf;
     livelock_case();
     one_root_case();
     compress_case();
+    one_hop_case();
     seed_claim_peel_case();
     abort_case();
     stale_root_case();
