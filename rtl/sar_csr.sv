@@ -48,13 +48,22 @@ module sar_csr
   localparam int unsigned EventDropped = 6;
   localparam int unsigned EventSeqErr = 7;
 
+  // setup-phase decode
+  logic setup;
   word_t word;
-  logic access;
   logic mapped;
   logic writable;
-  logic write;
+  word_t word_q;
+  logic read_q;
+  logic error_q;
+  logic write_ctrl_q;
+  logic write_budget_q;
+  logic write_weights_q;
+  logic clear_q;
+  logic access;
 
   logic [3:0] hist_shift_q;
+  logic [3:0] hist_shift_d;
   logic [BudgetWidth-1:0] budget_q;
   weight_table_t weights_q;
   logic budget_pending_q;
@@ -82,14 +91,30 @@ module sar_csr
   logic [31:0] status;
 
   // apb
+  assign setup = psel && !penable;
   assign word = paddr[ApbAddrWidth-1:2];
-  assign access = psel && penable && rst_n;
   assign mapped = word < WordEnd;
   assign writable = word == WordCtrl || word == WordBudget || word == WordWeights;
-  assign write = access && pwrite && mapped && writable;
 
-  assign pready = rst_n;
-  assign pslverr = access && (!mapped || (pwrite && !writable));
+  // The access phase uses the decode of its setup phase, which APB holds stable, so paddr reaches
+  // only these registers. They load in reset too, because an access phase in the first cycle
+  // after reset has its setup phase in the last reset cycle.
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      word_q <= word;
+      read_q <= !pwrite;
+      error_q <= !mapped || (pwrite && !writable);
+      write_ctrl_q <= pwrite && word == WordCtrl;
+      write_budget_q <= pwrite && word == WordBudget;
+      write_weights_q <= pwrite && word == WordWeights;
+      clear_q <= pwrite && word == WordCtrl && pstrb[0] && pwdata[0];
+    end
+  end
+
+  assign access  = psel && penable && rst_n;
+
+  assign pready  = rst_n;
+  assign pslverr = access && error_q;
 
   // shadow registers; the budget floor applies after the strobes
   always_comb begin
@@ -110,9 +135,11 @@ module sar_csr
     end
   end
 
-  assign write_budget = write && word == WordBudget && pstrb[BudgetWidth/8-1:0] != '0;
-  assign write_weights = write && word == WordWeights && pstrb != '0;
-  assign clear = write && word == WordCtrl && pstrb[0] && pwdata[0];
+  assign hist_shift_d = (access && write_ctrl_q && pstrb[1]) ? pwdata[HistShiftLsb+:4] :
+      hist_shift_q;
+  assign write_budget = access && write_budget_q && pstrb[BudgetWidth/8-1:0] != '0;
+  assign write_weights = access && write_weights_q && pstrb != '0;
+  assign clear = access && clear_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -123,9 +150,7 @@ module sar_csr
       weights_pending_q <= 1'b0;
       generation_q <= '0;
     end else begin
-      if (write && word == WordCtrl && pstrb[1]) begin
-        hist_shift_q <= pwdata[HistShiftLsb+:4];
-      end
+      hist_shift_q <= hist_shift_d;
       if (write_budget) begin
         budget_q <= budget_merged;
       end
@@ -144,7 +169,6 @@ module sar_csr
   assign csr.weights_pending = weights_pending_q;
   assign csr.shadow_budget = budget_q;
   assign csr.budget_pending = budget_pending_q;
-  assign csr.hist_shift = hist_shift_q;
   assign csr.generation = generation_q;
 
   // counters
@@ -172,8 +196,9 @@ module sar_csr
     );
   end
 
-  // latency: the bin is registered ahead of its counter
-  assign lat_shifted = csr.lat_value >> csr.hist_shift;
+  // Latency samples come with the record handshake. The bin takes the shift written in that
+  // cycle and is registered ahead of its counter.
+  assign lat_shifted = csr.lat_value >> hist_shift_d;
   assign bin = (lat_shifted >= LatencyWidth'(HistBins)) ? BinWidth'(HistBins - 1) :
       lat_shifted[BinWidth-1:0];
 
@@ -228,13 +253,13 @@ module sar_csr
 
   always_comb begin
     prdata = '0;
-    if (access && !pwrite) begin
-      if (word >= WordHist && word < WordEnd) begin
-        prdata = hist_count[BinWidth'(word-WordHist)];
-      end else if (word >= WordCounters && word < WordHist) begin
-        prdata = event_count[3'(word-WordCounters)];
+    if (access && read_q) begin
+      if (word_q >= WordHist && word_q < WordEnd) begin
+        prdata = hist_count[BinWidth'(word_q-WordHist)];
+      end else if (word_q >= WordCounters && word_q < WordHist) begin
+        prdata = event_count[3'(word_q-WordCounters)];
       end else begin
-        case (word)
+        case (word_q)
           WordId: prdata = IdValue;
           WordCtrl: prdata[HistShiftLsb+:4] = hist_shift_q;
           WordStatus: prdata = status;

@@ -7,7 +7,6 @@ interface sar_csr_if;
   logic weights_pending;
   logic [BudgetWidth-1:0] shadow_budget;
   logic budget_pending;
-  logic [3:0] hist_shift;
   logic [3:0] generation;
 
   // from sar_seq
@@ -35,7 +34,7 @@ interface sar_csr_if;
   logic [1:0] queued;
 
   modport csr(
-      output shadow_weights, weights_pending, shadow_budget, budget_pending, hist_shift, generation,
+      output shadow_weights, weights_pending, shadow_budget, budget_pending, generation,
       input apply, win_open, win_ready, lat_valid, lat_value, active_weights, resync, run_open,
       input slots_held, dropped, seq_err, rec_taken, rec_failed, rec_cause, rec_timed, queued
   );

@@ -48,70 +48,149 @@ module sar_ingest_extract
     return masks;
   endfunction
 
+  typedef logic [CheckRows-1:0] row_flags_t;
+  typedef logic [CheckSlots-1:0] slot_bits_t;
+
+  // lowest set bit and the rows left behind it
+  typedef struct packed {
+    check_mask_t pick;
+    row_flags_t  rows;
+  } search_t;
+
+  function automatic row_flags_t rows_with_bits(check_mask_t mask);
+    row_flags_t rows;
+    for (int unsigned r = 0; r < CheckRows; r++) begin
+      rows[r] = |mask[r*CheckSlots+:CheckSlots];
+    end
+    return rows;
+  endfunction
+
+  // The search takes the lowest row from the row flags and then the lowest slot of that row,
+  // which keeps it off an 84-bit priority chain.
+  function automatic search_t search(check_mask_t mask, row_flags_t rows);
+    row_flags_t first_row;
+    slot_bits_t bits;
+    slot_bits_t first_slot;
+    logic row_seen;
+    logic slot_seen;
+    logic several;
+    search_t result;
+    row_seen = 1'b0;
+    for (int unsigned r = 0; r < CheckRows; r++) begin
+      first_row[r] = rows[r] && !row_seen;
+      row_seen = row_seen || rows[r];
+    end
+    bits = '0;
+    for (int unsigned r = 0; r < CheckRows; r++) begin
+      bits = bits | (mask[r*CheckSlots+:CheckSlots] & {CheckSlots{first_row[r]}});
+    end
+    slot_seen = 1'b0;
+    several   = 1'b0;
+    for (int unsigned k = 0; k < CheckSlots; k++) begin
+      first_slot[k] = bits[k] && !slot_seen;
+      several = several || (bits[k] && slot_seen);
+      slot_seen = slot_seen || bits[k];
+    end
+    for (int unsigned r = 0; r < CheckRows; r++) begin
+      for (int unsigned k = 0; k < CheckSlots; k++) begin
+        result.pick[r*CheckSlots+k] = first_row[r] && first_slot[k];
+      end
+    end
+    result.rows = rows & ~({CheckRows{!several}} & first_row);
+    return result;
+  endfunction
+
   localparam row_masks_t RowMasks = make_row_masks();
   localparam slot_masks_t SlotMasks = make_slot_masks();
 
-  // scan stage
-  logic                               scan_valid_q;
-  check_mask_t                        scan_mask_q;
+  // round stage
+  logic                               round_valid_q;
+  check_mask_t                        round_mask_q;
+  round_t                             round_local_q;
+
+  // scan stage: the defect picked next and the bits behind it
+  logic                               scan_has_q;
+  check_mask_t                        scan_pick_q;
+  check_mask_t                        scan_rest_q;
+  row_flags_t                         scan_rows_q;
+  logic                               scan_last_q;
   round_t                             scan_round_q;
-  check_mask_t                        scan_lowest;
-  check_mask_t                        scan_below;
-  logic                               scan_has;
-  logic                               scan_last;
+  search_t                            load_search;
+  search_t                            next_search;
+  logic                               scan_load;
+  logic                               scan_advance;
 
   // encode stage
   logic                               pick_valid_q;
   check_mask_t                        pick_onehot_q;
   round_t                             pick_round_q;
   coord_t                             pick_coord;
+  logic                               pick_ready;
+  logic                               pick_take;
 
-  // output stage and store
+  // output stage with a skid entry, and the store
   logic                               out_valid_q;
   coord_t                             out_coord_q;
+  logic                               skid_valid_q;
+  coord_t                             skid_coord_q;
+  logic                               out_ready;
+  logic                               out_pop;
+  logic                               out_push;
   logic        [DefectCountWidth-1:0] count_q;
   logic                               overflow_q;
   logic                               write_q;
   logic        [  StoreAddrWidth-1:0] write_addr_q;
   coord_t                             write_data_q;
-
-  logic                               out_ready;
-  logic                               pick_ready;
-  logic                               pick_take;
-  logic                               scan_advance;
   logic                               store_full;
 
-  // lowest set bit, by a log-depth prefix or
-  always_comb begin
-    scan_below = scan_mask_q << 1;
-    for (int unsigned k = 1; k < Checks; k = k * 2) begin
-      scan_below = scan_below | (scan_below << k);
-    end
-    scan_lowest = scan_mask_q & ~scan_below;
-  end
-
-  assign scan_has = scan_valid_q && (scan_mask_q != '0);
-
-  // backpressure chain
-  assign out_ready = !out_valid_q || defects.ready;
+  // Every ready below comes from registers. The skid entry keeps defects.ready out of the
+  // scan, and the round stage keeps the slot read out of the bit search.
+  assign out_ready = !skid_valid_q;
   assign pick_ready = !pick_valid_q || out_ready;
-  assign scan_advance = scan_has && pick_ready && !overflow_q;
-  assign scan_last = !(|(scan_mask_q & scan_below));
-  assign round_ready = (!scan_has || (scan_advance && scan_last)) && !overflow_q;
+  assign scan_advance = scan_has_q && pick_ready && !overflow_q;
+  assign scan_load = round_valid_q && (!scan_has_q || (scan_advance && scan_last_q)) && !overflow_q;
+  assign round_ready = (!round_valid_q || scan_load) && !overflow_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      scan_valid_q <= 1'b0;
-      scan_mask_q  <= '0;
-      scan_round_q <= '0;
-    end else if (round_valid && round_ready) begin
-      scan_valid_q <= 1'b1;
-      scan_mask_q  <= round_mask;
-      scan_round_q <= round_local;
+      round_valid_q <= 1'b0;
+    end else if (round_ready) begin
+      round_valid_q <= round_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (round_valid && round_ready) begin
+      round_mask_q  <= round_mask;
+      round_local_q <= round_local;
+    end
+  end
+
+  assign load_search = search(round_mask_q, rows_with_bits(round_mask_q));
+  assign next_search = search(scan_rest_q, scan_rows_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      scan_has_q <= 1'b0;
+    end else if (scan_load) begin
+      scan_has_q <= round_mask_q != '0;
     end else if (scan_advance) begin
-      scan_mask_q <= scan_mask_q & ~scan_lowest;
-    end else if (!scan_has) begin
-      scan_valid_q <= 1'b0;
+      scan_has_q <= !scan_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_load) begin
+      scan_pick_q  <= load_search.pick;
+      scan_rest_q  <= round_mask_q & ~load_search.pick;
+      scan_rows_q  <= load_search.rows;
+      scan_last_q  <= load_search.rows == '0;
+      scan_round_q <= round_local_q;
+    end else if (scan_advance) begin
+      scan_pick_q <= next_search.pick;
+      scan_rest_q <= scan_rest_q & ~next_search.pick;
+      scan_rows_q <= next_search.rows;
+      scan_last_q <= next_search.rows == '0;
     end
   end
 
@@ -125,7 +204,7 @@ module sar_ingest_extract
 
   always_ff @(posedge clk) begin
     if (scan_advance) begin
-      pick_onehot_q <= scan_lowest;
+      pick_onehot_q <= scan_pick_q;
       pick_round_q  <= scan_round_q;
     end
   end
@@ -142,35 +221,46 @@ module sar_ingest_extract
   end
 
   assign store_full = count_q == DefectCountWidth'(DefectDepth);
-  assign pick_take  = pick_valid_q && out_ready && !overflow_q;
+  assign pick_take = pick_valid_q && out_ready && !overflow_q;
+  assign out_push = pick_take && !store_full;
+  assign out_pop = out_valid_q && defects.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       out_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
       count_q <= '0;
       overflow_q <= 1'b0;
       fail_defect <= 1'b0;
       write_q <= 1'b0;
     end else begin
-      fail_defect <= 1'b0;
-      write_q <= 1'b0;
-      if (out_valid_q && defects.ready) begin
-        out_valid_q <= 1'b0;
+      if (!out_valid_q || out_pop) begin
+        out_valid_q <= skid_valid_q || out_push;
       end
+      if (out_push && out_valid_q && !out_pop) begin
+        skid_valid_q <= 1'b1;
+      end else if (out_pop) begin
+        skid_valid_q <= 1'b0;
+      end
+      fail_defect <= pick_take && store_full;
       if (pick_take && store_full) begin
-        overflow_q  <= 1'b1;
-        fail_defect <= 1'b1;
-      end else if (pick_take) begin
-        out_valid_q <= 1'b1;
+        overflow_q <= 1'b1;
+      end
+      write_q <= out_push;
+      if (out_push) begin
         count_q <= count_q + 1'b1;
-        write_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick_take && !store_full) begin
-      out_coord_q  <= pick_coord;
+    if (!out_valid_q || out_pop) begin
+      out_coord_q <= skid_valid_q ? skid_coord_q : pick_coord;
+    end
+    if (out_push && out_valid_q && !out_pop) begin
+      skid_coord_q <= pick_coord;
+    end
+    if (out_push) begin
       write_addr_q <= count_q[StoreAddrWidth-1:0];
       write_data_q <= pick_coord;
     end
@@ -201,6 +291,7 @@ module sar_ingest_extract
   assign seeds.count = count_q;
   assign seeds.rdata = store.rdata;
 
-  assign idle = !scan_valid_q && !pick_valid_q && !out_valid_q && !write_q;
+  assign idle = !round_valid_q && !scan_has_q && !pick_valid_q && !out_valid_q && !skid_valid_q &&
+      !write_q;
 
 endmodule

@@ -78,8 +78,9 @@ module sar_seq
   logic         [StampCountWidth-1:0] stamp_source      [STAMP_DEPTH];
   logic                               stamp_push;
   logic                               stamp_pop;
-  logic                               lat_valid_q;
-  age_t                               lat_value_q;
+  logic                               stamp_ready;
+  logic                               taken_q;
+  logic                               lat_valid;
 
   assign engine_state = state_q == ST_SEED || state_q == ST_GROW || state_q == ST_PEEL;
 
@@ -319,10 +320,22 @@ module sar_seq
   assign csr.win_open = state_q != ST_IDLE;
   assign csr.win_ready = state_q != ST_IDLE && win.win_ready;
 
-  // Ages start at 2 because last_round_seen comes one cycle after the beat was taken, while
-  // rec_taken is high in the cycle of the record handshake.
+  // The latency leaves in the cycle of the record handshake, read from the head stamp, and the
+  // stamp is popped one cycle later from a register, so that m_axis_tready reaches no stamp.
+  // Ages start at 2 because last_round_seen comes one cycle after the beat was taken.
+  assign stamp_ready = stamp_count_q > StampCountWidth'(taken_q);
+  assign lat_valid = csr.rec_taken && csr.rec_timed && stamp_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+    end else begin
+      taken_q <= lat_valid;
+    end
+  end
+
   assign stamp_push = win.last_round_seen;
-  assign stamp_pop = csr.rec_taken && csr.rec_timed && stamp_count_q != '0;
+  assign stamp_pop  = taken_q;
 
   // a pop shifts every entry down by one, and a push lands behind the last kept entry
   always_comb begin
@@ -349,19 +362,7 @@ module sar_seq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lat_valid_q <= 1'b0;
-      lat_value_q <= '0;
-    end else begin
-      lat_valid_q <= stamp_pop;
-      if (stamp_pop) begin
-        lat_value_q <= stamp_age_q[0];
-      end
-    end
-  end
-
-  assign csr.lat_valid = lat_valid_q;
-  assign csr.lat_value = LatencyWidth'(lat_value_q);
+  assign csr.lat_valid = lat_valid;
+  assign csr.lat_value = LatencyWidth'(taken_q ? stamp_age_q[1] : stamp_age_q[0]);
 
 endmodule

@@ -25,6 +25,10 @@ module sar_csr_chk
   ))
   else $error("setup phase not followed by its access phase");
 
+  a_access_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $past(psel && !penable))
+  else $error("access phase without its setup phase");
+
   a_access_ends :
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable |=> !penable)
   else $error("access phase longer than one cycle");

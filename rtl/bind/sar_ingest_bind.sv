@@ -29,5 +29,11 @@ bind sar_ingest_extract sar_ingest_extract_chk u_extract_chk (
     .count(count_q),
     .write(write_q),
     .seed_req(seeds.req),
-    .fail_defect(fail_defect)
+    .fail_defect(fail_defect),
+    .out_valid(out_valid_q),
+    .skid_valid(skid_valid_q),
+    .scan_has(scan_has_q),
+    .scan_rest(scan_rest_q),
+    .scan_rows(scan_rows_q),
+    .scan_last(scan_last_q)
 );

@@ -10,11 +10,18 @@ module sar_ingest_extract_chk
     input logic [DefectCountWidth-1:0] count,
     input logic write,
     input logic seed_req,
-    input logic fail_defect
+    input logic fail_defect,
+    input logic out_valid,
+    input logic skid_valid,
+    input logic scan_has,
+    input check_mask_t scan_rest,
+    input logic [CheckRows-1:0] scan_rows,
+    input logic scan_last
 );
 
   vertex_t last_vertex_q;
-  logic    last_valid_q;
+  logic last_valid_q;
+  logic [CheckRows-1:0] rest_rows;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -45,6 +52,22 @@ module sar_ingest_extract_chk
       defect_valid |-> defect_vertex.row < RowWidth'(CheckRows) &&
       defect_vertex.slot < SlotWidth'(CheckSlots) && defect_vertex.round < round_t'(WindowRounds))
   else $error("defect outside the window");
+
+  a_skid_behind_output :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> out_valid)
+  else $error("skid entry held with the output stage empty");
+
+  // the row flags of the scan follow its remaining bits
+  always_comb begin
+    for (int unsigned r = 0; r < CheckRows; r++) begin
+      rest_rows[r] = |scan_rest[r*CheckSlots+:CheckSlots];
+    end
+  end
+
+  a_scan_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_has |-> scan_rows == rest_rows && scan_last == (scan_rest == '0))
+  else $error("scan row flags %h for remaining bits %h", scan_rows, scan_rest);
 
   a_store_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= DefectCountWidth'(DefectDepth))

@@ -32,5 +32,6 @@ bind sar_seq sar_seq_chk #(
     .stamp_pop(stamp_pop),
     .rec_taken(csr.rec_taken),
     .rec_timed(csr.rec_timed),
+    .lat_valid(csr.lat_valid),
     .stamp_count(stamp_count_q)
 );

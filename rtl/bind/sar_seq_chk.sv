@@ -36,6 +36,7 @@ module sar_seq_chk
     input logic stamp_pop,
     input logic rec_taken,
     input logic rec_timed,
+    input logic lat_valid,
     input logic [StampCountWidth-1:0] stamp_count
 );
 
@@ -145,9 +146,19 @@ module sar_seq_chk
       stamp_push && !stamp_pop |-> stamp_count < StampCountWidth'(STAMP_DEPTH))
   else $error("timestamp queue overflow");
 
+  // the pop of the record taken in the cycle before is still pending
   a_stamp_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_taken && rec_timed |-> stamp_count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_taken && rec_timed |-> stamp_count > StampCountWidth'(stamp_pop))
   else $error("timed record taken with no timestamp");
+
+  a_stamp_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_pop |-> stamp_count != '0)
+  else $error("timestamp popped from an empty queue");
+
+  a_latency_with_take :
+  assert property (@(posedge clk) disable iff (!rst_n) lat_valid == (rec_taken && rec_timed))
+  else $error("latency sample apart from a timed record");
 
   a_open_closing_ready :
   assert property (@(posedge clk) disable iff (!rst_n) open_req && open_closing |-> win_ready)
