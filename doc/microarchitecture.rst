@@ -177,5 +177,7 @@ At csr.apply, sar_graph copies the shadow weights to its active table if weights
 sar_seq copies the shadow budget if budget_pending is set, and sar_csr clears both pending bits
 (unless a write lands in the same cycle) and increments the generation if weights_pending was set.
 When the master takes a record, sar_commit pulses rec_taken with the record's failed flag, cause
-and timed bit (every record but a closing one is timed). sar_seq pops the oldest timestamp for a
-timed record and reports lat_valid and lat_value to sar_csr.
+and timed bit (every record but a closing one is timed). sar_seq reports lat_valid and lat_value
+to sar_csr in the cycle of the handshake, read from the oldest timestamp, and pops that timestamp
+one cycle later from a register. sar_csr registers the address decode of an APB transfer in its
+setup phase and serves the access phase from it, with no wait state.
