@@ -84,12 +84,10 @@ first_round     ingest  first round index of the waiting or open window
 last_round_seen ingest  pulse one cycle after the port took the last round of any window
 win_ready       ingest  the open window's last round has been taken, or it is a closing window
 win_final       ingest  the open window is final
-win_closing     ingest  the open window is a closing window
 win_rounds      ingest  rounds the open window's record reports, valid with win_ready
 seq_close       ingest  pulse: a sequence error turned the open, unready window into the
                         closing window; sar_seq aborts it and ends it with cause sequence
 win_end         seq     pulse: the open window has ended, its record is queued
-win_end_failed  seq     the ending window failed
 =============== ======= ==================================================================
 
 A window opens when open_req is high, no window is open and the output queue has a free entry

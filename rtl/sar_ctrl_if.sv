@@ -5,7 +5,6 @@ interface sar_ctrl_if;
   // from sar_seq
   phase_e phase;
   logic open;
-  logic closing;
   logic grow_start;
   logic peel_start;
   logic abort;
@@ -40,7 +39,7 @@ interface sar_ctrl_if;
   logic [1:0] queue_count;
 
   modport seq(
-      output phase, open, closing, grow_start, peel_start, abort, clear, commit_req,
+      output phase, open, grow_start, peel_start, abort, clear, commit_req,
       output rec_failed, rec_cause, rec_final, rec_last, rec_timed, rec_rounds, rec_first_round,
       output rec_generation,
       input top_open, last_round, extract_done, fail_defect, seed_idle, grow_done, grow_idle,
@@ -49,7 +48,7 @@ interface sar_ctrl_if;
   );
 
   modport ingest(
-      input phase, open, closing, abort, clear,
+      input phase, open, abort, clear,
       output top_open, last_round, extract_done, fail_defect
   );
 
@@ -77,7 +76,7 @@ interface sar_ctrl_if;
   );
 
   modport monitor(
-      input phase, open, closing, grow_start, peel_start, abort, clear, commit_req, rec_failed,
+      input phase, open, grow_start, peel_start, abort, clear, commit_req, rec_failed,
       input rec_cause, rec_final, rec_last, rec_timed, rec_rounds, rec_first_round, rec_generation,
       input top_open, last_round, extract_done, fail_defect, seed_idle, grow_done, grow_idle,
       input fail_edge, uf_idle, graph_idle, peel_done, peel_idle, fail_peel, commit_done,

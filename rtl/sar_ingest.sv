@@ -317,7 +317,6 @@ module sar_ingest
   assign win.first_round = first_index_q[head_q];
   assign win.win_ready = head_ready;
   assign win.win_final = head_final;
-  assign win.win_closing = head_closing;
   assign win.win_rounds = (head_final || head_closing) ? head_total : 5'(HalfRounds);
   assign win.seq_close = close_run && closing_slot == head_q && window_open && !win.win_end;
   // latency counts from the port, so a beat that waits for a slot is stamped as it is taken

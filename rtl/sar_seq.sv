@@ -298,7 +298,6 @@ module sar_seq
   end
 
   assign ctrl.open = open_q;
-  assign ctrl.closing = closing_q;
   assign ctrl.grow_start = grow_start_q;
   assign ctrl.peel_start = peel_start_q;
   assign ctrl.abort = abort_q;
@@ -314,7 +313,6 @@ module sar_seq
   assign ctrl.rec_generation = csr.generation;
 
   assign win.win_end = state_q == ST_CLEAR || state_q == ST_FAIL_END;
-  assign win.win_end_failed = state_q == ST_FAIL_END;
 
   assign csr.apply = open_q;
   assign csr.win_open = state_q != ST_IDLE;

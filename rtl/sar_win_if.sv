@@ -9,28 +9,26 @@ interface sar_win_if;
   logic last_round_seen;
   logic win_ready;
   logic win_final;
-  logic win_closing;
   logic [4:0] win_rounds;
   logic seq_close;
 
   // from sar_seq
   logic win_end;
-  logic win_end_failed;
 
   modport ingest(
       output open_req, open_closing, first_round, last_round_seen, win_ready, win_final,
-      output win_closing, win_rounds, seq_close,
-      input win_end, win_end_failed
+      output win_rounds, seq_close,
+      input win_end
   );
 
   modport seq(
       input open_req, open_closing, first_round, last_round_seen, win_ready, win_final,
-      input win_closing, win_rounds, seq_close,
-      output win_end, win_end_failed
+      input win_rounds, seq_close,
+      output win_end
   );
 
   modport monitor(
       input open_req, open_closing, first_round, last_round_seen, win_ready, win_final,
-      input win_closing, win_rounds, seq_close, win_end, win_end_failed
+      input win_rounds, seq_close, win_end
   );
 endinterface

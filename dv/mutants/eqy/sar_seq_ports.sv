@@ -11,11 +11,9 @@ module sar_seq_ports
     input logic last_round_seen,
     input logic win_ready,
     input logic win_final,
-    input logic win_closing,
     input logic [4:0] win_rounds,
     input logic seq_close,
     output logic win_end,
-    output logic win_end_failed,
 
     input logic top_open,
     input round_t last_round,
@@ -34,7 +32,6 @@ module sar_seq_ports
     input logic [1:0] queue_count,
     output phase_e phase,
     output logic open,
-    output logic closing,
     output logic grow_start,
     output logic peel_start,
     output logic abort,
@@ -84,11 +81,9 @@ module sar_seq_ports
   assign win.last_round_seen = last_round_seen;
   assign win.win_ready = win_ready;
   assign win.win_final = win_final;
-  assign win.win_closing = win_closing;
   assign win.win_rounds = win_rounds;
   assign win.seq_close = seq_close;
   assign win_end = win.win_end;
-  assign win_end_failed = win.win_end_failed;
 
   assign ctrl.top_open = top_open;
   assign ctrl.last_round = last_round;
@@ -107,7 +102,6 @@ module sar_seq_ports
   assign ctrl.queue_count = queue_count;
   assign phase = ctrl.phase;
   assign open = ctrl.open;
-  assign closing = ctrl.closing;
   assign grow_start = ctrl.grow_start;
   assign peel_start = ctrl.peel_start;
   assign abort = ctrl.abort;

@@ -425,7 +425,6 @@ module tb_grow;
   initial begin
     ctrl.phase = PHASE_IDLE;
     ctrl.open = 1'b0;
-    ctrl.closing = 1'b0;
     ctrl.grow_start = 1'b0;
     ctrl.peel_start = 1'b0;
     ctrl.abort = 1'b0;

@@ -302,6 +302,7 @@ module tb_stream;
   int unsigned seq_phase_hits[8];
   int unsigned seq_close_hits = 0;
   int unsigned seq_close_idle = 0;
+  bit closing_now = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -348,9 +349,11 @@ module tb_stream;
         seq_phase_hits[ctrl.phase]++;
         if (win.seq_close) seq_close_hits++;
       end
+      if (win.seq_close) closing_now = 1'b1;
       if (win.seq_close && ctrl.phase == PHASE_IDLE) seq_close_idle++;
 
       if (ctrl.open) begin
+        closing_now = win.open_closing;
         opened++;
         streamed.delete();
         inject_fired[opened-1] = 1'b0;
@@ -359,7 +362,7 @@ module tb_stream;
 
       if (early_left != 0) begin
         early_left--;
-        if (early_left == 0 && !ctrl.abort && !ctrl.closing &&
+        if (early_left == 0 && !ctrl.abort && !closing_now && !win.seq_close &&
             (ctrl.phase == PHASE_SEED || ctrl.phase == PHASE_GROW)) begin
           ctrl.fail_edge <= 1'b1;
           inject_fired[opened-1] = 1'b1;
