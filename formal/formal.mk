@@ -1,0 +1,46 @@
+SBY ?= sby
+FORMAL_TIMEOUT ?= 300
+FORMAL_BUILD := build/formal
+
+# proofs as file:task; a bmc task passes as bounded to its depth, a prove task as proved
+FORMAL_PROOFS := \
+  formal/uf/sar_uf.sby:control \
+  formal/uf/sar_uf.sby:progress \
+  formal/uf/sar_uf.sby:partition \
+  formal/uf/sar_uf.sby:lifecycle \
+  formal/uf/sar_uf.sby:cover \
+  formal/seq/sar_seq.sby:prove \
+  formal/seq/sar_seq.sby:cover
+
+formal_file = $(word 1,$(subst :, ,$(1)))
+formal_task = $(word 2,$(subst :, ,$(1)))
+formal_name = $(basename $(notdir $(call formal_file,$(1))))_$(call formal_task,$(1))
+formal_option = $(shell sed -n 's/^$(call formal_task,$(1)): *$(2) *//p' $(call formal_file,$(1)))
+formal_mode = $(call formal_option,$(1),mode)
+formal_result = $(strip \
+  $(if $(filter bmc,$(call formal_mode,$(1))),bounded to depth $(call formal_option,$(1),depth)) \
+  $(if $(filter prove,$(call formal_mode,$(1))),proved) \
+  $(if $(filter cover,$(call formal_mode,$(1))),covered))
+
+FORMAL_TARGETS := $(foreach proof,$(FORMAL_PROOFS),formal-$(call formal_name,$(proof)))
+
+.PHONY: formal formal-sva $(FORMAL_TARGETS)
+
+formal: $(FORMAL_TARGETS) formal-sva
+
+# SymbiYosys exits 0 only on PASS, so a failed, undecided, timed-out or crashed run fails here
+define formal_rule
+formal-$(call formal_name,$(1)):
+	$$(call checked,formal $(call formal_name,$(1)) $(call formal_result,$(1)),\
+	  $(FORMAL_BUILD)/$(call formal_name,$(1)).log,\
+	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(abspath $(FORMAL_BUILD)/$(call formal_name,$(1))) \
+	    $(call formal_file,$(1)) $(call formal_task,$(1)) && \
+	  grep -q '^PASS' $(FORMAL_BUILD)/$(call formal_name,$(1))/status)
+	@echo "  $(call formal_name,$(1)): $$$$(cut -d ' ' -f 3 $(FORMAL_BUILD)/$(call formal_name,$(1))/status) s"
+endef
+
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(proof))))
+
+# the checker of the root-table proof properties on the unit testbench
+formal-sva:
+	$(call sim_bench,formal/uf/sim.f,tb_uf,$(FORMAL_BUILD)/sva_uf,1)

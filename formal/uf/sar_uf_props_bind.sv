@@ -1,0 +1,33 @@
+bind sar_uf sar_uf_props #(
+    .VERTICES(RECORDS),
+    .BOUNDARY(BOUNDARY),
+    .LANES   (LANES)
+) u_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .abort(ctrl.abort),
+    .clear(ctrl.clear),
+    .grow_req_valid(grow_lanes.req_valid),
+    .grow_req_ready(grow_lanes.req_ready),
+    .grow_req_op(grow_lanes.req_op),
+    .grow_req_a(grow_lanes.req_a),
+    .grow_req_b(grow_lanes.req_b),
+    .grow_req_tag(grow_lanes.req_tag),
+    .grow_req_peel(grow_lanes.req_peel),
+    .grow_rsp_valid(grow_lanes.rsp_valid),
+    .grow_rsp_tag(grow_lanes.rsp_tag),
+    .grow_rsp(grow_lanes.rsp),
+    .peel_req_valid(peel_lanes.req_valid),
+    .peel_req_ready(peel_lanes.req_ready),
+    .peel_req_op(peel_lanes.req_op),
+    .peel_req_a(peel_lanes.req_a),
+    .peel_req_b(peel_lanes.req_b),
+    .peel_req_tag(peel_lanes.req_tag),
+    .peel_req_peel(peel_lanes.req_peel),
+    .peel_rsp_valid(peel_lanes.rsp_valid),
+    .peel_rsp_tag(peel_lanes.rsp_tag),
+    .peel_rsp(peel_lanes.rsp),
+    .tag_open(),
+    .response_stray(),
+    .unite_late()
+);

@@ -1,0 +1,2 @@
+-f dv/unit/uf/tb.f
+-f formal/uf/props.f
