@@ -489,8 +489,10 @@ module sar_grow_lane
     end
   end
 
+  // The free entry at the write pointer takes the offered edge in every cycle with room, so
+  // that the late insert_valid only moves the pointer.
   always_ff @(posedge clk) begin
-    if (insert_push) begin
+    if (insert_ready) begin
       insert_q[insert_wr_q] <= insert_data;
     end
   end

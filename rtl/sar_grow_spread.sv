@@ -22,6 +22,9 @@ module sar_grow_spread
 
   localparam int unsigned FoundDepth = 4;
   localparam int unsigned FoundPtrWidth = $clog2(FoundDepth);
+  localparam int unsigned RestDepth = FoundDepth - 1;
+  localparam int unsigned RestPtrWidth = $clog2(RestDepth);
+  localparam int unsigned RestCountWidth = $clog2(RestDepth + 1);
   localparam int unsigned LaneWidth = $clog2(Lanes);
   localparam int unsigned PickWidth = $clog2(IncidentSlots);
 
@@ -33,16 +36,22 @@ module sar_grow_spread
     insert_t [IncidentSlots-1:0] edges;
   } found_t;
 
-  found_t found_q[FoundDepth];
+  found_t found_q[RestDepth];
   found_t found_in;
-  logic [FoundPtrWidth-1:0] found_rd_q;
-  logic [FoundPtrWidth-1:0] found_wr_q;
-  logic [FoundPtrWidth:0] found_count_q;
+  logic [RestPtrWidth-1:0] found_rd_q;
+  logic [RestPtrWidth-1:0] found_wr_q;
+  logic [RestCountWidth-1:0] found_count_q;
   logic [FoundPtrWidth:0] credit_q;
+  logic found_push;
+  logic found_pop;
 
-  found_t head;
+  found_t head_q;
+  logic head_valid_q;
+  logic head_load;
   slot_mask_t taken_q;
-  slot_mask_t left[Lanes+1];
+  slot_mask_t left_head;
+  slot_mask_t left_rest;
+  slot_mask_t ranked[Lanes];
   logic [Lanes-1:0] pick_valid;
   pick_t pick_index[Lanes];
   logic [LaneWidth-1:0] rotate_q;
@@ -65,29 +74,51 @@ module sar_grow_spread
     end
   end
 
+  // The head entry sits in its own register ahead of the queue, so that the lane picks start
+  // from a register and not from a read of the queue.
+  assign head_present = head_valid_q;
+  assign head_load = !head_valid_q || pop;
+  assign found_pop = head_load && found_count_q != '0;
+  assign found_push = rsp_valid && !drop && !(head_load && found_count_q == '0);
+
   always_ff @(posedge clk) begin
-    if (rsp_valid && !drop) begin
+    if (found_push) begin
       found_q[found_wr_q] <= found_in;
+    end
+    if (found_pop) begin
+      head_q <= found_q[found_rd_q];
+    end else if (head_load && rsp_valid) begin
+      head_q <= found_in;
     end
   end
 
-  // up to one edge per lane and cycle, lanes taken in turn
-  assign head_present = found_count_q != '0;
-  assign head = found_q[found_rd_q];
-
+  // Up to one edge per lane and cycle, lanes taken in turn. Every edge left is ranked by a
+  // count of the edges left below it, a thermometer that stops at the lane count, so that the
+  // picks of all lanes form side by side and not one after the other.
   always_comb begin
-    left[0] = head_present ? head.fresh & ~taken_q : '0;
-    for (int k = 0; k < Lanes; k++) begin
-      pick_valid[k] = left[k] != '0;
-      pick_index[k] = '0;
-      for (int i = IncidentSlots - 1; i >= 0; i--) begin
-        if (left[k][i]) begin
-          pick_index[k] = pick_t'(i);
-        end
+    logic [Lanes-1:0] seen;
+
+    left_head = head_present ? head_q.fresh & ~taken_q : '0;
+    seen = '0;
+    for (int i = 0; i < IncidentSlots; i++) begin
+      ranked[0][i] = left_head[i] && !seen[0];
+      for (int k = 1; k < Lanes; k++) begin
+        ranked[k][i] = left_head[i] && seen[k-1] && !seen[k];
       end
-      left[k+1] = left[k];
-      if (pick_valid[k]) begin
-        left[k+1][pick_index[k]] = 1'b0;
+      left_rest[i] = left_head[i] && seen[Lanes-1];
+      for (int k = Lanes - 1; k > 0; k--) begin
+        seen[k] = seen[k] || (seen[k-1] && left_head[i]);
+      end
+      seen[0] = seen[0] || left_head[i];
+    end
+
+    for (int k = 0; k < Lanes; k++) begin
+      pick_valid[k] = ranked[k] != '0;
+      pick_index[k] = '0;
+      for (int i = 0; i < IncidentSlots; i++) begin
+        if (ranked[k][i]) begin
+          pick_index[k] = pick_index[k] | pick_t'(i);
+        end
       end
       pick_lane[k] = rotate_q + LaneWidth'(k);
     end
@@ -105,17 +136,17 @@ module sar_grow_spread
   end
 
   assign accept = pick_valid != '0 && all_ready && !drop;
-  assign pop = head_present && !drop && (left[0] == '0 || (accept && left[Lanes] == '0));
+  assign pop = head_present && !drop && (left_head == '0 || (accept && left_rest == '0));
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       insert_valid[l] = 1'b0;
-      insert_data[l]  = head.edges[0];
+      insert_data[l]  = head_q.edges[0];
     end
     for (int k = 0; k < Lanes; k++) begin
       if (pick_valid[k] && accept) begin
         insert_valid[pick_lane[k]] = 1'b1;
-        insert_data[pick_lane[k]]  = head.edges[pick_index[k]];
+        insert_data[pick_lane[k]]  = head_q.edges[pick_index[k]];
       end
     end
   end
@@ -125,23 +156,27 @@ module sar_grow_spread
       found_rd_q <= '0;
       found_wr_q <= '0;
       found_count_q <= '0;
+      head_valid_q <= 1'b0;
       credit_q <= '0;
       taken_q <= '0;
       rotate_q <= '0;
     end else begin
-      if (rsp_valid) begin
-        found_wr_q <= found_wr_q + 1'b1;
+      if (found_push) begin
+        found_wr_q <= (32'(found_wr_q) == RestDepth - 1) ? '0 : found_wr_q + 1'b1;
       end
-      if (pop) begin
-        found_rd_q <= found_rd_q + 1'b1;
+      if (found_pop) begin
+        found_rd_q <= (32'(found_rd_q) == RestDepth - 1) ? '0 : found_rd_q + 1'b1;
       end
-      found_count_q <= found_count_q + (FoundPtrWidth + 1)'(rsp_valid) - (FoundPtrWidth + 1)'(pop);
+      found_count_q <= found_count_q + RestCountWidth'(found_push) - RestCountWidth'(found_pop);
+      if (head_load) begin
+        head_valid_q <= found_count_q != '0 || rsp_valid;
+      end
       credit_q <= credit_q + (FoundPtrWidth + 1)'(query_fire) - (FoundPtrWidth + 1)'(pop);
 
       if (pop) begin
         taken_q <= '0;
       end else if (accept) begin
-        taken_q <= ~left[Lanes] & head.fresh;
+        taken_q <= ~left_rest & head_q.fresh;
       end
       if (accept) begin
         rotate_q <= rotate_q + LaneWidth'(pick_count);

@@ -86,6 +86,8 @@ module sar_uf
   logic [BUFFER_DEPTH-1:0] buffer_entry_free;
   vertex_t buffer_vertex[BUFFER_DEPTH];
   uf_rec_t buffer_rec[BUFFER_DEPTH];
+  logic [BUFFER_DEPTH-1:0] buffer_root;
+  logic [BUFFER_DEPTH-1:0] buffer_updated;
   logic [BANKS-1:0] writeback_request;
   logic [IndexWidth-1:0] writeback_index[BANKS];
   vertex_t writeback_vertex[BANKS];
@@ -109,7 +111,13 @@ module sar_uf
   uf_rec_t compress_rec[BANKS];
 
   // commit
-  uf_update_t insert;
+  logic write_valid;
+  logic write_pair;
+  held_t write_a;
+  held_t write_b;
+  logic [BUFFER_DEPTH-1:0] write_a_hit;
+  logic [BUFFER_DEPTH-1:0] write_b_hit;
+  logic write_b_wins;
   uf_update_t update;
   logic commit_valid;
   logic [LaneWidth-1:0] commit_lane;
@@ -122,6 +130,8 @@ module sar_uf
   logic commit_has_b;
   logic commit_finds_a;
   logic commit_busy;
+  logic self_a_off_root;
+  logic self_b_off_root;
 
   // responses
   logic [LANES-1:0] rsp_valid_q;
@@ -244,6 +254,7 @@ module sar_uf
           .buffer_valid(buffer_valid),
           .buffer_vertex(buffer_vertex),
           .buffer_rec(buffer_rec),
+          .buffer_root(buffer_root),
           .update(update),
           .grant(slot_grant[2*c+h]),
           .result_valid(slot_result_valid[2*c+h]),
@@ -287,7 +298,13 @@ module sar_uf
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .insert(insert),
+      .write_valid(write_valid),
+      .write_pair(write_pair),
+      .write_a(write_a),
+      .write_b(write_b),
+      .write_a_hit(write_a_hit),
+      .write_b_hit(write_b_hit),
+      .write_b_wins(write_b_wins),
       .writeback_issue(writeback_issue),
       .writeback_done(writeback_done),
       .writeback_done_index(writeback_done_index),
@@ -295,6 +312,8 @@ module sar_uf
       .entry_free(buffer_entry_free),
       .entry_vertex(buffer_vertex),
       .entry_rec(buffer_rec),
+      .entry_root(buffer_root),
+      .entry_updated(buffer_updated),
       .writeback_request(writeback_request),
       .writeback_index(writeback_index),
       .writeback_vertex(writeback_vertex),
@@ -365,9 +384,16 @@ module sar_uf
       .buffer_valid(buffer_valid),
       .buffer_free(buffer_entry_free),
       .buffer_vertex(buffer_vertex),
+      .buffer_updated(buffer_updated),
       .free_count(buffer_free),
       .select(commit_select),
-      .insert(insert),
+      .write_valid(write_valid),
+      .write_pair(write_pair),
+      .write_a(write_a),
+      .write_b(write_b),
+      .write_a_hit(write_a_hit),
+      .write_b_hit(write_b_hit),
+      .write_b_wins(write_b_wins),
       .update(update),
       .result_valid(commit_valid),
       .result_lane(commit_lane),
@@ -398,6 +424,13 @@ module sar_uf
     end
   end
 
+  // The new root of a commit is root a or root b, so a parent is compared with both and the
+  // union choice picks the result.
+  assign self_a_off_root = write_b_wins ? commit_rsp.self_a.parent != commit_rsp.root_b :
+      commit_rsp.self_a.parent != commit_rsp.root_a;
+  assign self_b_off_root = write_b_wins ? commit_self_b.parent != commit_rsp.root_b :
+      commit_self_b.parent != commit_rsp.root_a;
+
   // A compression write carries the vertex's own record with a new parent. Only a vertex that
   // was no root when it was read qualifies, because such a record never changes otherwise
   // outside peeling.
@@ -413,10 +446,9 @@ module sar_uf
         if (commit_valid && 32'(commit_lane) == l) begin
           rsp_valid_q[l] <= 1'b1;
           candidate_valid_q[2*l] <= compress_enable && commit_finds_a &&
-              commit_rsp.self_a.parent != commit_a &&
-              commit_rsp.self_a.parent != commit_rsp.new_root;
+              commit_rsp.self_a.parent != commit_a && self_a_off_root;
           candidate_valid_q[2*l+1] <= compress_enable && commit_has_b &&
-              commit_self_b.parent != commit_b && commit_self_b.parent != commit_rsp.new_root;
+              commit_self_b.parent != commit_b && self_b_off_root;
         end
         for (int k = 0; k < LANE_CONTEXTS; k++) begin
           if (respond_pick[l*LANE_CONTEXTS+k]) begin

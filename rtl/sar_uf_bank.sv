@@ -62,6 +62,7 @@ module sar_uf_bank
 
   // arbitration
   logic [SLOTS-1:0] above_q;
+  logic [SLOTS-1:0] read_span;
   logic [SLOTS-1:0] read_pick;
   logic [SlotIndexWidth-1:0] read_slot;
   vertex_t read_vertex;
@@ -124,28 +125,26 @@ module sar_uf_bank
     end
   end
 
-  // round-robin read pick
+  // bits at and above the lowest set bit, by a prefix OR of log depth
+  function automatic logic [SLOTS-1:0] at_and_above(logic [SLOTS-1:0] vector);
+    logic [SLOTS-1:0] result;
+    result = vector;
+    for (int step = 1; step < SLOTS; step = 2 * step) begin
+      result = result | (result << step);
+    end
+    return result;
+  endfunction
+
+  // Round-robin read pick. The pick and the next start mask both come from one prefix OR,
+  // because a serial priority chain over the slots does not fit the cycle.
   always_comb begin
     logic [SLOTS-1:0] upper;
-    logic found;
 
     upper = read_request & above_q;
-    read_pick = '0;
-    found = 1'b0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (upper[s] && !found) begin
-        read_pick[s] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (read_request[s] && !found) begin
-        read_pick[s] = 1'b1;
-        found = 1'b1;
-      end
-    end
+    read_span = (|upper) ? at_and_above(upper) : at_and_above(read_request);
+    read_pick = read_span & ~(read_span << 1);
 
-    read_slot   = '0;
+    read_slot = '0;
     read_vertex = '0;
     for (int s = 0; s < SLOTS; s++) begin
       if (read_pick[s]) begin
@@ -177,7 +176,7 @@ module sar_uf_bank
     if (!rst_n) begin
       above_q <= '1;
     end else if (use_read) begin
-      above_q <= ~((read_pick << 1) - 1'b1);
+      above_q <= read_span << 1;
     end
   end
 

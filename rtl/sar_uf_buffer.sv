@@ -13,7 +13,13 @@ module sar_uf_buffer
     input logic rst_n,
     input logic flush,
 
-    input uf_update_t insert,
+    input logic write_valid,
+    input logic write_pair,
+    input held_t write_a,
+    input held_t write_b,
+    input logic [DEPTH-1:0] write_a_hit,
+    input logic [DEPTH-1:0] write_b_hit,
+    input logic write_b_wins,
 
     input logic [BANKS-1:0] writeback_issue,
     input logic [BANKS-1:0] writeback_done,
@@ -23,6 +29,8 @@ module sar_uf_buffer
     output logic [DEPTH-1:0] entry_free,
     output vertex_t entry_vertex[DEPTH],
     output uf_rec_t entry_rec[DEPTH],
+    output logic [DEPTH-1:0] entry_root,
+    output logic [DEPTH-1:0] entry_updated,
 
     output logic [BANKS-1:0] writeback_request,
     output logic [IndexWidth-1:0] writeback_index[BANKS],
@@ -41,14 +49,17 @@ module sar_uf_buffer
   uf_rec_t rec_q[DEPTH];
 
   logic [DEPTH-1:0] free;
-  logic [DEPTH-1:0] match_winner;
-  logic [DEPTH-1:0] match_loser;
-  logic [DEPTH-1:0] place_winner;
-  logic [DEPTH-1:0] place_loser;
+  logic [DEPTH-1:0] first;
+  logic [DEPTH-1:0] second;
+  logic [DEPTH-1:0] after_first;
+  logic [DEPTH-1:0] after_second;
+  logic [DEPTH-1:0] place_a;
+  logic [DEPTH-1:0] place_b;
   logic [DEPTH-1:0] issued;
   logic [DEPTH-1:0] landed;
   logic [DEPTH-1:0] next_q;
   logic [DEPTH-1:0] next_d;
+  logic [DEPTH-1:0] updated_q;
 
   // A clean entry is kept so that reads can be served from it, and is given up when a new
   // record needs room. An entry with a write in flight is never given up.
@@ -64,51 +75,77 @@ module sar_uf_buffer
   assign writeback_urgent = free_count < CountWidth'(URGENT_FREE);
   assign busy = |(valid_q & (dirty_q | pending_q));
 
-  // first bit of a vector at or above a start mask, wrapping around
+  // bits at and above the lowest set bit, by a prefix OR of log depth
+  function automatic logic [DEPTH-1:0] at_and_above(logic [DEPTH-1:0] vector);
+    logic [DEPTH-1:0] result;
+    result = vector;
+    for (int step = 1; step < DEPTH; step = 2 * step) begin
+      result = result | (result << step);
+    end
+    return result;
+  endfunction
+
+  // First bit of a vector at or above a start mask, wrapping around. The masks are built by
+  // prefix OR and not by subtraction, so that synthesis cannot share one subtractor between
+  // the candidates behind the late placement select.
   function automatic logic [DEPTH-1:0] first_from(logic [DEPTH-1:0] vector,
                                                   logic [DEPTH-1:0] start);
     logic [DEPTH-1:0] upper;
+    logic [DEPTH-1:0] span;
     upper = vector & start;
-    if (|upper) begin
-      return upper & -upper;
-    end
-    return vector & -vector;
+    span  = (|upper) ? at_and_above(upper) : at_and_above(vector);
+    return span & ~(span << 1);
   endfunction
 
   // Records are placed round-robin over the free entries, so a clean entry stays for a
-  // full turn of the buffer before it is given up.
+  // full turn of the buffer before it is given up. The record of root a goes first and that of
+  // root b second, whichever of them wins a union, so that the placement does not wait for the
+  // union choice. The first two free entries are found from registers, and the commit supplies
+  // the entries that already hold its records.
   always_comb begin
-    logic [DEPTH-1:0] spare;
-    logic [DEPTH-1:0] start;
+    first = first_from(free, next_q);
+    after_first = at_and_above(first) << 1;
+    second = first_from(free & ~first, after_first);
+    after_second = at_and_above(second) << 1;
+  end
 
-    for (int i = 0; i < DEPTH; i++) begin
-      match_winner[i] = valid_q[i] && vertex_q[i] == insert.vertex;
-      match_loser[i]  = valid_q[i] && vertex_q[i] == insert.loser;
-    end
+  always_comb begin
+    logic a_new;
+    logic b_new;
+    logic first_is_a;
+    logic first_is_b;
 
-    place_winner = '0;
-    place_loser = '0;
     // an entry that holds either record is never taken for the other one
-    spare = free & ~match_winner & ~(insert.linked ? match_loser : '0);
-    start = next_q;
-    if (insert.valid) begin
-      if (|match_winner) begin
-        place_winner = match_winner;
+    a_new = !(|write_a_hit);
+    b_new = !(|write_b_hit);
+    first_is_a = |(first & write_a_hit);
+    first_is_b = write_pair && |(first & write_b_hit);
+
+    place_a = '0;
+    place_b = '0;
+    next_d = next_q;
+    if (write_valid) begin
+      if (!a_new) begin
+        place_a = write_a_hit;
+      end else if (first_is_b) begin
+        place_a = second;
+        next_d  = after_second;
       end else begin
-        place_winner = first_from(spare, start);
-        start = ~((place_winner << 1) - 1'b1);
+        place_a = first;
+        next_d  = after_first;
       end
-      spare = spare & ~place_winner;
-      if (insert.linked) begin
-        if (|match_loser) begin
-          place_loser = match_loser;
+      if (write_pair) begin
+        if (!b_new) begin
+          place_b = write_b_hit;
+        end else if (a_new || first_is_a) begin
+          place_b = second;
+          next_d  = after_second;
         end else begin
-          place_loser = first_from(spare, start);
-          start = ~((place_loser << 1) - 1'b1);
+          place_b = first;
+          next_d  = after_first;
         end
       end
     end
-    next_d = start;
   end
 
   // write-back candidates, lowest entry of each bank
@@ -149,10 +186,12 @@ module sar_uf_buffer
       dirty_q   <= '0;
       pending_q <= '0;
       next_q    <= '1;
+      updated_q <= '0;
     end else begin
       next_q <= next_d;
+      updated_q <= write_b_wins ? place_b : place_a;
       for (int i = 0; i < DEPTH; i++) begin
-        if (place_winner[i] || place_loser[i]) begin
+        if (place_a[i] || place_b[i]) begin
           valid_q[i] <= 1'b1;
           dirty_q[i] <= 1'b1;
         end else if (issued[i]) begin
@@ -169,12 +208,12 @@ module sar_uf_buffer
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < DEPTH; i++) begin
-      if (place_winner[i]) begin
-        vertex_q[i] <= insert.vertex;
-        rec_q[i] <= insert.rec;
-      end else if (place_loser[i]) begin
-        vertex_q[i] <= insert.loser;
-        rec_q[i] <= insert.loser_rec;
+      if (place_a[i]) begin
+        vertex_q[i] <= write_a.vertex;
+        rec_q[i] <= write_a.rec;
+      end else if (place_b[i]) begin
+        vertex_q[i] <= write_b.vertex;
+        rec_q[i] <= write_b.rec;
       end
     end
   end
@@ -183,4 +222,13 @@ module sar_uf_buffer
   assign entry_free   = free;
   assign entry_vertex = vertex_q;
   assign entry_rec    = rec_q;
+
+  // the entry written with the record that the commit broadcasts this cycle
+  assign entry_updated = updated_q;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      entry_root[i] = rec_q[i].parent == vertex_q[i];
+    end
+  end
 endmodule

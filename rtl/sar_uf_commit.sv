@@ -29,11 +29,18 @@ module sar_uf_commit
     input logic [BUFFER_DEPTH-1:0] buffer_valid,
     input logic [BUFFER_DEPTH-1:0] buffer_free,
     input vertex_t buffer_vertex[BUFFER_DEPTH],
+    input logic [BUFFER_DEPTH-1:0] buffer_updated,
     input logic [CountWidth-1:0] free_count,
 
     output logic [CONTEXTS-1:0] select,
 
-    output uf_update_t insert,
+    output logic write_valid,
+    output logic write_pair,
+    output held_t write_a,
+    output held_t write_b,
+    output logic [BUFFER_DEPTH-1:0] write_a_hit,
+    output logic [BUFFER_DEPTH-1:0] write_b_hit,
+    output logic write_b_wins,
     output uf_update_t update,
 
     output logic result_valid,
@@ -52,9 +59,26 @@ module sar_uf_commit
 
   localparam int unsigned PerLane = CONTEXTS / LANES;
 
+  typedef struct packed {
+    uf_op_e op;
+    vertex_t a;
+    vertex_t b;
+    logic boundary;
+    tag_t tag;
+    logic peel_side;
+    peel_update_t peel;
+    logic [LaneWidth-1:0] lane;
+    held_t root_a;
+    held_t root_b;
+    uf_rec_t self_a;
+    uf_rec_t self_b;
+  } operands_t;
+
   logic [CONTEXTS-1:0] batch_q;
   logic [CONTEXTS-1:0] batch;
+  logic [CONTEXTS-1:0] candidate;
   logic [CONTEXTS-1:0] pick;
+  operands_t operands;
   logic room;
   logic [CountWidth-1:0] takes;
 
@@ -85,23 +109,50 @@ module sar_uf_commit
   uf_update_t insert_d;
   uf_update_t update_q;
 
+  logic [BUFFER_DEPTH-1:0] hit_a;
+  logic [BUFFER_DEPTH-1:0] hit_b;
+  logic follow_a;
+  logic follow_b;
+  logic [BUFFER_DEPTH-1:0] match_a;
+  logic [BUFFER_DEPTH-1:0] match_b;
+  logic a_is_update;
+  logic b_is_update;
+  logic a_wins_held;
+  logic a_wins_over_update;
+  logic update_wins_over_b;
+
+  // buffer entries of the held roots
+  always_comb begin
+    for (int i = 0; i < BUFFER_DEPTH; i++) begin
+      hit_a[i] = buffer_valid[i] && buffer_vertex[i] == root_a_q.vertex;
+      hit_b[i] = buffer_valid[i] && buffer_vertex[i] == root_b_q.vertex;
+    end
+  end
+
   // Entries the commit in flight takes from the free ones this cycle: a record that has no
   // entry yet, or whose entry is clean. A root that the previous commit has just written has
   // a dirty entry.
   function automatic logic takes_entry(
       vertex_t vertex, logic previous_valid, vertex_t previous_vertex, logic previous_linked,
-      vertex_t previous_loser, logic [BUFFER_DEPTH-1:0] valid, logic [BUFFER_DEPTH-1:0] free,
-      vertex_t entries[BUFFER_DEPTH]);
-    logic busy_hit;
+      vertex_t previous_loser, logic [BUFFER_DEPTH-1:0] hit, logic [BUFFER_DEPTH-1:0] free);
     if (previous_valid &&
         (vertex == previous_vertex || (previous_linked && vertex == previous_loser))) begin
       return 1'b0;
     end
-    busy_hit = 1'b0;
-    for (int i = 0; i < BUFFER_DEPTH; i++) begin
-      busy_hit = busy_hit | (valid[i] && !free[i] && entries[i] == vertex);
-    end
-    return !busy_hit;
+    return !(|(hit & ~free));
+  endfunction
+
+  // union by size, then the lower vertex
+  function automatic logic wins(size_t size, vertex_t vertex, size_t other_size,
+                                vertex_t other_vertex);
+    return size > other_size || (size == other_size && vertex < other_vertex);
+  endfunction
+
+  // a held root that this cycle's snoop moves to the winner of the previous union
+  function automatic logic follows(vertex_t vertex, logic previous_valid, vertex_t previous_vertex,
+                                   logic previous_linked, vertex_t previous_loser);
+    return previous_valid && previous_linked && vertex != previous_vertex &&
+        vertex == previous_loser;
   endfunction
 
   always_comb begin
@@ -113,9 +164,8 @@ module sar_uf_commit
         update_q.vertex,
         update_q.linked,
         update_q.loser,
-        buffer_valid,
-        buffer_free,
-        buffer_vertex
+        hit_a,
+        buffer_free
       ));
       if (op_q == UF_UNITE && !boundary_q) begin
         takes = takes + CountWidth'(takes_entry(
@@ -124,9 +174,8 @@ module sar_uf_commit
           update_q.vertex,
           update_q.linked,
           update_q.loser,
-          buffer_valid,
-          buffer_free,
-          buffer_vertex
+          hit_b,
+          buffer_free
         ));
       end
     end
@@ -139,16 +188,17 @@ module sar_uf_commit
 
   always_comb begin
     logic found;
-    pick  = '0;
+    candidate = '0;
     found = 1'b0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (batch[c] && ready[c] && room && !found) begin
-        pick[c] = 1'b1;
-        found   = 1'b1;
+      if (batch[c] && ready[c] && !found) begin
+        candidate[c] = 1'b1;
+        found = 1'b1;
       end
     end
   end
 
+  assign pick   = room ? candidate : '0;
   assign select = pick;
 
   always_ff @(posedge clk) begin
@@ -167,23 +217,46 @@ module sar_uf_commit
     end
   end
 
-  // operands of the picked context
-  always_ff @(posedge clk) begin
+  // The operands of the candidate are loaded whether or not it is picked. They are read only
+  // while valid_q is set, so the late room check gates the valid bit alone.
+  always_comb begin
+    operands = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
-      if (pick[c]) begin
-        op_q <= context_op[c];
-        a_q <= context_a[c];
-        b_q <= context_b[c];
-        boundary_q <= context_boundary[c];
-        tag_q <= context_tag[c];
-        peel_side_q <= context_peel_side[c];
-        peel_q <= context_peel[c];
-        lane_q <= LaneWidth'(c / PerLane);
-        root_a_q <= context_root_a[c];
-        root_b_q <= context_root_b[c];
-        self_a_q <= context_self_a[c];
-        self_b_q <= context_self_b[c];
-      end
+      operands = operands | ({$bits(
+          operands_t
+      ) {candidate[c]}} & operands_t
+'{
+          op: context_op[c],
+          a: context_a[c],
+          b: context_b[c],
+          boundary: context_boundary[c],
+          tag: context_tag[c],
+          peel_side: context_peel_side[c],
+          peel: context_peel[c],
+          lane: LaneWidth'(c / PerLane),
+          root_a: context_root_a[c],
+          root_b: context_root_b[c],
+          self_a: context_self_a[c],
+          self_b: context_self_b[c]
+      }
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|candidate) begin
+      op_q <= operands.op;
+      a_q <= operands.a;
+      b_q <= operands.b;
+      boundary_q <= operands.boundary;
+      tag_q <= operands.tag;
+      peel_side_q <= operands.peel_side;
+      peel_q <= operands.peel;
+      lane_q <= operands.lane;
+      root_a_q <= operands.root_a;
+      root_b_q <= operands.root_b;
+      self_a_q <= operands.self_a;
+      self_b_q <= operands.self_b;
     end
   end
 
@@ -191,10 +264,43 @@ module sar_uf_commit
   assign root_a = snoop(root_a_q, update_q, op_q != UF_PEEL);
   assign root_b = snoop(root_b_q, update_q, 1'b1);
 
-  // union by size, then the lower vertex
-  assign same = root_a.vertex == root_b.vertex;
-  assign a_wins = root_a.rec.size > root_b.rec.size ||
-      (root_a.rec.size == root_b.rec.size && root_a.vertex < root_b.vertex);
+  // A snooped root is either the held root or the previous winner as committed. The union
+  // choice and the buffer entries of both roots are compared for each case on registers and
+  // then picked, to keep the compares off the path into the buffer placement.
+  assign follow_a = op_q != UF_PEEL && follows(
+      root_a_q.vertex, update_q.valid, update_q.vertex, update_q.linked, update_q.loser
+  );
+  assign follow_b = follows(
+      root_b_q.vertex, update_q.valid, update_q.vertex, update_q.linked, update_q.loser
+  );
+  assign match_a = follow_a ? buffer_updated : hit_a;
+  assign match_b = follow_b ? buffer_updated : hit_b;
+
+  assign a_is_update = update_q.valid && (root_a_q.vertex == update_q.vertex || follow_a);
+  assign b_is_update = update_q.valid && (root_b_q.vertex == update_q.vertex || follow_b);
+  assign a_wins_held = wins(root_a_q.rec.size, root_a_q.vertex, root_b_q.rec.size, root_b_q.vertex);
+  assign a_wins_over_update = wins(
+      root_a_q.rec.size, root_a_q.vertex, update_q.rec.size, update_q.vertex
+  );
+  assign update_wins_over_b = wins(
+      update_q.rec.size, update_q.vertex, root_b_q.rec.size, root_b_q.vertex
+  );
+
+  always_comb begin
+    same   = 1'b0;
+    a_wins = a_wins_held;
+    if (a_is_update && b_is_update) begin
+      same   = 1'b1;
+      a_wins = 1'b0;
+    end else if (a_is_update) begin
+      a_wins = update_wins_over_b;
+    end else if (b_is_update) begin
+      a_wins = a_wins_over_update;
+    end else begin
+      same = root_a_q.vertex == root_b_q.vertex;
+    end
+  end
+
   assign winner = a_wins ? root_a : root_b;
   assign loser = a_wins ? root_b : root_a;
   assign merged_size = root_a.rec.size + root_b.rec.size;
@@ -245,7 +351,22 @@ module sar_uf_commit
     end
   end
 
-  assign insert = insert_d;
+  // buffer writes by root, a first
+  assign write_valid = valid_q;
+  assign write_pair  = insert_d.linked;
+
+  always_comb begin
+    write_a = '{vertex: root_a.vertex, rec: changed};
+    write_b = '{vertex: root_b.vertex, rec: merged};
+    if (insert_d.linked) begin
+      write_a.rec = a_wins ? merged : linked;
+      write_b.rec = a_wins ? linked : merged;
+    end
+  end
+
+  assign write_a_hit  = match_a;
+  assign write_b_hit  = match_b;
+  assign write_b_wins = insert_d.linked && !a_wins;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

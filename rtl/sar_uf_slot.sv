@@ -16,6 +16,7 @@ module sar_uf_slot
     input logic [BUFFER_DEPTH-1:0] buffer_valid,
     input vertex_t buffer_vertex[BUFFER_DEPTH],
     input uf_rec_t buffer_rec[BUFFER_DEPTH],
+    input logic [BUFFER_DEPTH-1:0] buffer_root,
     input uf_update_t update,
 
     input logic grant,
@@ -46,6 +47,7 @@ module sar_uf_slot
   uf_rec_t lookup_rec;
   logic record_valid;
   uf_rec_t record;
+  logic record_root;
   held_t current;
 
   // forwarding lookup
@@ -61,13 +63,16 @@ module sar_uf_slot
 
   assign current = snoop('{vertex: vertex_q, rec: rec_q}, update, !own_q);
 
-  // one hop
+  // One hop. A buffer hit takes the root test from the entry's root bit, so the parent compare
+  // is only on the bank result.
   always_comb begin
     record_valid = 1'b0;
     record = result_rec;
+    record_root = result_rec.parent == vertex_q;
     if (state_q == SLOT_LOOKUP && |lookup_hit) begin
       record_valid = 1'b1;
       record = lookup_rec;
+      record_root = |(lookup_hit & buffer_root);
     end else if (state_q == SLOT_WAIT && result_valid) begin
       record_valid = 1'b1;
     end
@@ -80,7 +85,12 @@ module sar_uf_slot
     self_d = self_q;
     first_d = first_q;
 
+    // An idle slot follows the start vertex, so that the late start only moves the state. A
+    // slot is always idle when its context is allocated.
     unique case (state_q)
+      SLOT_IDLE: begin
+        vertex_d = start_vertex;
+      end
       SLOT_LOOKUP: begin
         if (!(|lookup_hit)) begin
           state_d = SLOT_REQUEST;
@@ -98,27 +108,26 @@ module sar_uf_slot
       default: ;
     endcase
 
+    // A root's parent is its own vertex, so the next vertex and the record are loaded without
+    // waiting for the root test. The record is only read once the slot is done.
     if (record_valid) begin
       first_d = 1'b0;
       if (first_q) begin
         self_d = record;
       end
-      if (own_q || record.parent == vertex_q) begin
-        state_d = SLOT_DONE;
-        rec_d   = record;
-      end else begin
-        state_d  = SLOT_LOOKUP;
+      rec_d = record;
+      if (!own_q) begin
         vertex_d = record.parent;
       end
+      state_d = (own_q || record_root) ? SLOT_DONE : SLOT_LOOKUP;
     end
 
     if (finish) begin
       state_d = SLOT_IDLE;
     end
     if (start) begin
-      state_d  = SLOT_LOOKUP;
-      vertex_d = start_vertex;
-      first_d  = 1'b1;
+      state_d = SLOT_LOOKUP;
+      first_d = 1'b1;
     end
   end
 

@@ -1,7 +1,8 @@
 bind sar_uf sar_uf_chk #(
     .RECORDS (RECORDS),
     .BOUNDARY(BOUNDARY),
-    .LANES   (LANES)
+    .LANES   (LANES),
+    .SLOTS   (Slots)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -10,6 +11,8 @@ bind sar_uf sar_uf_chk #(
     .clear(ctrl.clear),
     .uf_idle(ctrl.uf_idle),
     .compress_enable(compress_enable),
+    .slot_start(slot_start),
+    .slot_busy(slot_busy),
     .grow_req_valid(grow_lanes.req_valid),
     .grow_req_ready(grow_lanes.req_ready),
     .grow_req_op(grow_lanes.req_op),
@@ -59,14 +62,16 @@ bind sar_uf_buffer sar_uf_buffer_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .flush(flush),
-    .insert_valid(insert.valid),
-    .insert_linked(insert.linked),
+    .write_valid(write_valid),
+    .write_pair(write_pair),
+    .winner_vertex(write_b_wins ? write_b.vertex : write_a.vertex),
     .valid(valid_q),
     .dirty(dirty_q),
     .pending(pending_q),
     .vertex(vertex_q),
-    .place_winner(place_winner),
-    .place_loser(place_loser),
+    .place_a(place_a),
+    .place_b(place_b),
+    .updated(updated_q),
     .issued(issued),
     .landed(landed)
 );

@@ -7,20 +7,23 @@ module sar_uf_buffer_chk
     input logic clk,
     input logic rst_n,
     input logic flush,
-    input logic insert_valid,
-    input logic insert_linked,
+    input logic write_valid,
+    input logic write_pair,
+    input vertex_t winner_vertex,
     input logic [DEPTH-1:0] valid,
     input logic [DEPTH-1:0] dirty,
     input logic [DEPTH-1:0] pending,
     input vertex_t vertex[DEPTH],
-    input logic [DEPTH-1:0] place_winner,
-    input logic [DEPTH-1:0] place_loser,
+    input logic [DEPTH-1:0] place_a,
+    input logic [DEPTH-1:0] place_b,
+    input logic [DEPTH-1:0] updated,
     input logic [DEPTH-1:0] issued,
     input logic [DEPTH-1:0] landed
 );
 
   logic duplicate;
   logic flush_q;
+  vertex_t updated_vertex;
 
   logic [DEPTH-1:0] issued_q;
 
@@ -38,22 +41,37 @@ module sar_uf_buffer_chk
     end
   end
 
+  always_comb begin
+    updated_vertex = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (updated[i]) begin
+        updated_vertex = updated_vertex | vertex[i];
+      end
+    end
+  end
+
   a_one_entry_a_vertex :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
   else $error("two buffer entries for one vertex");
 
-  a_winner_placed :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) insert_valid |-> $onehot(
-      place_winner
-  ))
+  a_first_placed :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) write_valid |-> $onehot(place_a))
   else $error("no room for a committed record");
 
-  a_loser_placed :
+  a_second_placed :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      insert_valid && insert_linked |-> $onehot(
-      place_loser
-  ) && (place_loser & place_winner) == '0)
+      write_valid && write_pair |-> $onehot(
+      place_b
+  ) && (place_a & place_b) == '0)
   else $error("no room for a linked record");
+
+  a_updated_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || flush || flush_q) write_valid |=> $onehot(
+      updated
+  ) && (updated & ~valid) == '0 && updated_vertex == $past(
+      winner_vertex
+  ))
+  else $error("the updated entry does not hold the committed record");
 
   a_issue_dirty :
   assert property (@(posedge clk) disable iff (!rst_n) (issued & ~(valid & dirty & ~pending)) == '0)

@@ -4,6 +4,7 @@ module sar_uf_chk
     parameter int unsigned RECORDS = RootRecords,
     parameter int unsigned BOUNDARY = BoundaryVertex,
     parameter int unsigned LANES = Lanes,
+    parameter int unsigned SLOTS = 32,
     parameter int unsigned UNITE_BOUND = 256,
     parameter int unsigned ABORT_IDLE = 16
 ) (
@@ -15,6 +16,9 @@ module sar_uf_chk
     input logic   clear,
     input logic   uf_idle,
     input logic   compress_enable,
+
+    input logic [SLOTS-1:0] slot_start,
+    input logic [SLOTS-1:0] slot_busy,
 
     input logic [LANES-1:0] grow_req_valid,
     input logic [LANES-1:0] grow_req_ready,
@@ -174,6 +178,13 @@ module sar_uf_chk
   else begin
     failures++;
     $error("compression enabled in phase %s", phase.name());
+  end
+
+  a_slot_idle_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_start & slot_busy) == '0)
+  else begin
+    failures++;
+    $error("a find slot started while busy");
   end
 
   a_idle_when_empty :
