@@ -161,7 +161,8 @@ module sar_commit
     end
   end
 
-  assign m_axis_tvalid = queue_count != '0;
+  // no transfer completes while the queue is held in reset
+  assign m_axis_tvalid = rst_n && queue_count != '0;
   assign m_axis_tdata = queue_rec[queue_head];
   assign m_axis_tlast = queue_rec[queue_head].last;
 
