@@ -50,7 +50,6 @@ port       served                                       requester in the bank sc
 grow_vtx   phase SEED and GROW                          vertex
 peel_vtx   phase PEEL                                   vertex
 grow_edge  phase SEED and GROW, ports 0 to 3            lanes 0 to 3
-peel_edge  phase PEEL                                   lane 0
 ========== ============================================ ================================
 
 A request is taken when req_valid and req_ready are both high. req_ready is low outside the phases

@@ -26,7 +26,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_peel_ctx.sv" -match "*'uf_rsp_tag'*"
 // read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_peel_ctx.sv" -match "*'seed_odd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_peel_ctx.sv" -match "*'link_missing'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_peel_ctx.sv" -match "*'searching'*"
 
 // the peeler tags an incident query with its context number only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_vtx_if.sv" -match "*'rsp_tag'*"

@@ -9,8 +9,7 @@ module sar_graph
     sar_csr_if.graph   csr,
     sar_vtx_if.server  grow_vtx,
     sar_vtx_if.server  peel_vtx,
-    sar_edge_if.server grow_edge,
-    sar_edge_if.server peel_edge
+    sar_edge_if.server grow_edge
 );
 
   localparam int unsigned VertexRequester = 0;
@@ -41,21 +40,12 @@ module sar_graph
   // edge lanes
   logic [Lanes-1:0] lane_req_valid;
   logic [Lanes-1:0] lane_req_ready;
-  logic [Lanes-1:0] lane_req_source;
-  edge_op_e lane_req_op[Lanes];
-  edge_ref_t lane_req_edge[Lanes];
-  edge_state_t lane_req_wdata[Lanes];
-  tag_t lane_req_tag[Lanes];
   logic [Lanes-1:0] lane_cand_valid;
   bank_t lane_cand_bank[Lanes];
   bank_addr_t lane_cand_addr[Lanes];
   pos_t lane_cand_pos[Lanes];
   edge_op_e lane_cand_op[Lanes];
   edge_state_t lane_cand_wdata[Lanes];
-  logic [Lanes-1:0] lane_rsp_valid;
-  logic [Lanes-1:0] lane_rsp_source;
-  tag_t lane_rsp_tag[Lanes];
-  edge_state_t lane_rsp_rdata[Lanes];
   logic [Lanes-1:0] lane_busy;
 
   // scheduling
@@ -133,36 +123,10 @@ module sar_graph
   assign peel_vtx.rsp_tag   = vtx_rsp_tag;
   assign peel_vtx.rsp_edges = vtx_rsp_edges;
 
-  // edge lanes; lane 0 also carries the peel port in PEEL
+  // edge lanes
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    logic from_peel;
-
-    if (l == 0) begin : g_shared
-      assign from_peel = serve_peel;
-      assign lane_req_valid[l] = serve_peel ? peel_edge.req_valid[0] :
-          serve_grow && grow_edge.req_valid[l];
-      assign lane_req_op[l] = serve_peel ? peel_edge.req_op[0] : grow_edge.req_op[l];
-      assign lane_req_edge[l] = serve_peel ? peel_edge.req_edge[0] : grow_edge.req_edge[l];
-      assign lane_req_wdata[l] = serve_peel ? peel_edge.req_wdata[0] : grow_edge.req_wdata[l];
-      assign lane_req_tag[l] = serve_peel ? peel_edge.req_tag[0] : grow_edge.req_tag[l];
-      assign peel_edge.req_ready[0] = serve_peel && lane_req_ready[l];
-      assign peel_edge.rsp_valid[0] = lane_rsp_valid[l] && lane_rsp_source[l];
-      assign peel_edge.rsp_tag[0] = lane_rsp_tag[l];
-      assign peel_edge.rsp_rdata[0] = lane_rsp_rdata[l];
-    end else begin : g_grow
-      assign from_peel = 1'b0;
-      assign lane_req_valid[l] = serve_grow && grow_edge.req_valid[l];
-      assign lane_req_op[l] = grow_edge.req_op[l];
-      assign lane_req_edge[l] = grow_edge.req_edge[l];
-      assign lane_req_wdata[l] = grow_edge.req_wdata[l];
-      assign lane_req_tag[l] = grow_edge.req_tag[l];
-    end
-
-    assign lane_req_source[l] = from_peel;
+    assign lane_req_valid[l] = serve_grow && grow_edge.req_valid[l];
     assign grow_edge.req_ready[l] = serve_grow && lane_req_ready[l];
-    assign grow_edge.rsp_valid[l] = lane_rsp_valid[l] && !lane_rsp_source[l];
-    assign grow_edge.rsp_tag[l] = lane_rsp_tag[l];
-    assign grow_edge.rsp_rdata[l] = lane_rsp_rdata[l];
 
     sar_graph_lane u_lane (
         .clk(clk),
@@ -170,11 +134,10 @@ module sar_graph
         .flush(flush),
         .req_valid(lane_req_valid[l]),
         .req_ready(lane_req_ready[l]),
-        .req_source(lane_req_source[l]),
-        .req_op(lane_req_op[l]),
-        .req_edge(lane_req_edge[l]),
-        .req_wdata(lane_req_wdata[l]),
-        .req_tag(lane_req_tag[l]),
+        .req_op(grow_edge.req_op[l]),
+        .req_edge(grow_edge.req_edge[l]),
+        .req_wdata(grow_edge.req_wdata[l]),
+        .req_tag(grow_edge.req_tag[l]),
         .cand_valid(lane_cand_valid[l]),
         .cand_bank(lane_cand_bank[l]),
         .cand_addr(lane_cand_addr[l]),
@@ -183,10 +146,9 @@ module sar_graph
         .cand_wdata(lane_cand_wdata[l]),
         .grant(grant[l+1]),
         .bank_state(bank_lane_state),
-        .rsp_valid(lane_rsp_valid[l]),
-        .rsp_source(lane_rsp_source[l]),
-        .rsp_tag(lane_rsp_tag[l]),
-        .rsp_rdata(lane_rsp_rdata[l]),
+        .rsp_valid(grow_edge.rsp_valid[l]),
+        .rsp_tag(grow_edge.rsp_tag[l]),
+        .rsp_rdata(grow_edge.rsp_rdata[l]),
         .busy(lane_busy[l])
     );
   end

@@ -8,7 +8,6 @@ module sar_graph_lane
 
     input logic req_valid,
     output logic req_ready,
-    input logic req_source,
     input edge_op_e req_op,
     input edge_ref_t req_edge,
     input edge_state_t req_wdata,
@@ -25,7 +24,6 @@ module sar_graph_lane
     input edge_state_t bank_state[Banks],
 
     output logic rsp_valid,
-    output logic rsp_source,
     output tag_t rsp_tag,
     output edge_state_t rsp_rdata,
 
@@ -36,7 +34,6 @@ module sar_graph_lane
     store_loc_t loc;
     edge_op_e op;
     edge_state_t wdata;
-    logic source;
     tag_t tag;
   } lane_entry_t;
 
@@ -49,22 +46,14 @@ module sar_graph_lane
   lane_entry_t cand_q;
 
   logic read_valid_q;
-  logic read_source_q;
   bank_t read_bank_q;
   tag_t read_tag_q;
 
   logic data_valid_q;
-  logic data_source_q;
   bank_t data_bank_q;
   tag_t data_tag_q;
 
-  assign incoming = '{
-          loc: store_loc(req_edge),
-          op: req_op,
-          wdata: req_wdata,
-          source: req_source,
-          tag: req_tag
-      };
+  assign incoming = '{loc: store_loc(req_edge), op: req_op, wdata: req_wdata, tag: req_tag};
 
   // The request is taken whenever the skid register is empty, so that req_ready does not
   // depend on the bank grant. A request that meets a waiting candidate waits in the skid register.
@@ -114,9 +103,8 @@ module sar_graph_lane
 
   always_ff @(posedge clk) begin
     if (cand_valid) begin
-      read_source_q <= cand_q.source;
       read_bank_q <= cand_q.loc.bank;
-      read_tag_q <= cand_q.tag;
+      read_tag_q  <= cand_q.tag;
     end
   end
 
@@ -131,9 +119,8 @@ module sar_graph_lane
 
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
-      data_source_q <= read_source_q;
       data_bank_q <= read_bank_q;
-      data_tag_q <= read_tag_q;
+      data_tag_q  <= read_tag_q;
     end
   end
 
@@ -148,8 +135,7 @@ module sar_graph_lane
 
   always_ff @(posedge clk) begin
     if (data_valid_q) begin
-      rsp_source <= data_source_q;
-      rsp_tag <= data_tag_q;
+      rsp_tag   <= data_tag_q;
       rsp_rdata <= bank_state[data_bank_q];
     end
   end

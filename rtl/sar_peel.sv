@@ -6,7 +6,6 @@ module sar_peel
     sar_ctrl_if.peel ctrl,
     sar_seedrd_if.reader seeds,
     sar_vtx_if.client vtx,
-    sar_edge_if.client edges,
     sar_uf_if.client uf,
     sar_corr_if.src corr
 );
@@ -236,17 +235,6 @@ module sar_peel
         corr.edge_ref <= ctx_emit_edge[emit_grant];
         emit_last <= emit_grant;
       end
-    end
-  end
-
-  // the edge port is not needed while peeling
-  always_comb begin
-    edges.req_valid = '0;
-    foreach (edges.req_op[p]) begin
-      edges.req_op[p] = EDGE_READ;
-      edges.req_edge[p] = '0;
-      edges.req_wdata[p] = '0;
-      edges.req_tag[p] = '0;
     end
   end
 

@@ -35,7 +35,6 @@ module sar_ufd
   sar_vtx_if grow_vtx ();
   sar_vtx_if peel_vtx ();
   sar_edge_if #(.PORTS(Lanes)) grow_edge ();
-  sar_edge_if #(.PORTS(1)) peel_edge ();
   sar_uf_if #(.LANES(Lanes)) grow_uf ();
   sar_uf_if #(.LANES(Contexts)) peel_uf ();
 
@@ -54,11 +53,11 @@ module sar_ufd
   );
 
   sar_seq u_seq (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .win(win.seq),
-      .ctrl(ctrl.seq),
-      .csr(csr.seq)
+      .win  (win.seq),
+      .ctrl (ctrl.seq),
+      .csr  (csr.seq)
   );
 
   sar_graph u_graph (
@@ -68,8 +67,7 @@ module sar_ufd
       .csr(csr.graph),
       .grow_vtx(grow_vtx.server),
       .peel_vtx(peel_vtx.server),
-      .grow_edge(grow_edge.server),
-      .peel_edge(peel_edge.server)
+      .grow_edge(grow_edge.server)
   );
 
   sar_grow u_grow (
@@ -96,7 +94,6 @@ module sar_ufd
       .ctrl(ctrl.peel),
       .seeds(seeds.reader),
       .vtx(peel_vtx.client),
-      .edges(peel_edge.client),
       .uf(peel_uf.client),
       .corr(corr.src)
   );

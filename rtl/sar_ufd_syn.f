@@ -22,6 +22,7 @@ rtl/sar_uf_buffer.sv
 rtl/sar_uf_bank.sv
 rtl/sar_uf_commit.sv
 rtl/sar_uf.sv
+rtl/sar_peel_query.sv
 rtl/sar_peel_ctx.sv
 rtl/sar_peel.sv
 rtl/sar_commit.sv

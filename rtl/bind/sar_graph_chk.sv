@@ -20,15 +20,15 @@ module sar_graph_chk
     input incident_t grow_rsp_edges[IncidentSlots],
     input incident_t peel_rsp_edges[IncidentSlots],
 
-    input logic [Lanes:0] edge_req_valid,
-    input logic [Lanes:0] edge_req_ready,
-    input edge_op_e edge_req_op[Lanes+1],
-    input edge_ref_t edge_req_edge[Lanes+1],
-    input edge_state_t edge_req_wdata[Lanes+1],
-    input tag_t edge_req_tag[Lanes+1],
-    input logic [Lanes:0] edge_rsp_valid,
-    input tag_t edge_rsp_tag[Lanes+1],
-    input edge_state_t edge_rsp_rdata[Lanes+1],
+    input logic [Lanes-1:0] edge_req_valid,
+    input logic [Lanes-1:0] edge_req_ready,
+    input edge_op_e edge_req_op[Lanes],
+    input edge_ref_t edge_req_edge[Lanes],
+    input edge_state_t edge_req_wdata[Lanes],
+    input tag_t edge_req_tag[Lanes],
+    input logic [Lanes-1:0] edge_rsp_valid,
+    input tag_t edge_rsp_tag[Lanes],
+    input edge_state_t edge_rsp_rdata[Lanes],
 
     input logic [RequesterCount-1:0] request,
     input logic [RequesterCount-1:0] grant,
@@ -44,7 +44,7 @@ module sar_graph_chk
 
   int unsigned failures = 0;
 
-  // port 0 of the vertex side is grow, port 1 peel; edge ports 0 to 3 are grow, 4 is peel
+  // port 0 of the vertex side is grow, port 1 peel
   typedef struct packed {
     tag_t tag;
     logic expand;
@@ -63,13 +63,13 @@ module sar_graph_chk
   logic [Edges-1:0] fresh_taken;
   logic dropped;
   int unsigned vtx_count[2];
-  int unsigned edge_count[Lanes+1];
+  int unsigned edge_count[Lanes];
   logic [Banks-1:0] granted_banks;
   bank_mask_t granted_union;
   logic granted_overlap;
 
   vtx_entry_t vtx_queue[2][$];
-  edge_entry_t edge_queue[Lanes+1][$];
+  edge_entry_t edge_queue[Lanes][$];
 
   assign flush = abort || clear;
   assign serve_grow = phase == PHASE_SEED || phase == PHASE_GROW;
@@ -148,7 +148,7 @@ module sar_graph_chk
     $error("peel vertex port ready outside PEEL");
   end
 
-  for (genvar p = 0; p <= Lanes; p++) begin : g_edge_port
+  for (genvar p = 0; p < Lanes; p++) begin : g_edge_port
     edge_op_e op;
     edge_ref_t edge_ref;
     edge_state_t wdata;
@@ -221,20 +221,11 @@ module sar_graph_chk
       $error("edge port %0d holds %0d requests", p, edge_count[p]);
     end
 
-    if (p < Lanes) begin : g_grow
-      a_edge_phase :
-      assert property (@(posedge clk) disable iff (!rst_n) edge_req_ready[p] |-> serve_grow)
-      else begin
-        failures++;
-        $error("grow edge port %0d ready outside SEED and GROW", p);
-      end
-    end else begin : g_peel
-      a_edge_phase :
-      assert property (@(posedge clk) disable iff (!rst_n) edge_req_ready[p] |-> serve_peel)
-      else begin
-        failures++;
-        $error("peel edge port ready outside PEEL");
-      end
+    a_edge_phase :
+    assert property (@(posedge clk) disable iff (!rst_n) edge_req_ready[p] |-> serve_grow)
+    else begin
+      failures++;
+      $error("edge port %0d ready outside SEED and GROW", p);
     end
   end
 
@@ -298,7 +289,7 @@ module sar_graph_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       graph_idle |-> vtx_count[0] == 0 && vtx_count[1] == 0 &&
       edge_count[0] == 0 && edge_count[1] == 0 && edge_count[2] == 0 && edge_count[3] == 0 &&
-      edge_count[4] == 0 && write_busy == '0)
+      write_busy == '0)
   else begin
     failures++;
     $error("graph_idle with work in flight");
@@ -329,7 +320,7 @@ module sar_graph_chk
         vtx_queue[p].delete();
         vtx_count[p] <= 0;
       end
-      for (int unsigned p = 0; p <= Lanes; p++) begin
+      for (int unsigned p = 0; p < Lanes; p++) begin
         edge_queue[p].delete();
         edge_count[p] <= 0;
       end
@@ -374,7 +365,7 @@ module sar_graph_chk
         end
       end
 
-      for (int unsigned p = 0; p <= Lanes; p++) begin
+      for (int unsigned p = 0; p < Lanes; p++) begin
         if (edge_rsp_valid[p]) begin
           a_edge_response_expected :
           assert (edge_queue[p].size() > 0)
@@ -407,7 +398,7 @@ module sar_graph_chk
         for (int unsigned p = 0; p < 2; p++) begin
           vtx_queue[p].delete();
         end
-        for (int unsigned p = 0; p <= Lanes; p++) begin
+        for (int unsigned p = 0; p < Lanes; p++) begin
           edge_queue[p].delete();
         end
       end
@@ -425,7 +416,7 @@ module sar_graph_chk
       for (int unsigned p = 0; p < 2; p++) begin
         vtx_count[p] <= flush ? 0 : vtx_queue[p].size();
       end
-      for (int unsigned p = 0; p <= Lanes; p++) begin
+      for (int unsigned p = 0; p < Lanes; p++) begin
         edge_count[p] <= flush ? 0 : edge_queue[p].size();
       end
     end

@@ -14,7 +14,6 @@ bind sar_peel sar_peel_chk u_chk (
     .vtx_req_vertex(vtx.req_vertex),
     .vtx_req_expand(vtx.req_expand),
     .vtx_req_tag(vtx.req_tag),
-    .edge_req_valid(|edges.req_valid),
     .ctx_turn_done(ctx_turn_done),
     .corr_valid(corr.valid)
 );
@@ -22,7 +21,6 @@ bind sar_peel sar_peel_chk u_chk (
 bind sar_peel_ctx sar_peel_ctx_chk #(
     .Depth(Depth),
     .RobDepth(RobDepth),
-    .QueryDepth(QueryDepth),
     .EmitDepth(EmitDepth)
 ) u_chk (
     .clk(clk),
@@ -40,25 +38,16 @@ bind sar_peel_ctx sar_peel_ctx_chk #(
     .uf_rsp_peel(rsp_peel),
     .rsp_slot_valid(rob_valid[rsp_slot]),
     .rsp_slot_done(rob_done[rsp_slot]),
-    .query_valid(query_valid),
-    .query_ready(query_ready),
-    .query_vertex(query_vertex),
     .edges_valid(edges_valid),
+    .fill(fill),
     .emit_valid(emit_valid),
     .emit_ready(emit_ready),
     .emit_edge(emit_edge),
     .emit_push(emit_push),
     .push_ptr(push_ptr),
     .visit_ptr(visit_ptr),
-    .qbuf_count(qbuf_count),
-    .qbuf_push(qbuf_push),
-    .q_count(q_count),
-    .q_waiting(q_waiting),
-    .fill_shadow_match(fill_tree == q_tree[q_fill_ptr] && fill_child == (q_index[q_fill_ptr] != '0)),
     .rob_count(rob_count),
     .emit_count(emit_count),
-    .head_bypass(head_bypass),
-    .head_at_fill(q_head_ptr == q_fill_ptr),
     .cand_valid(cand_valid),
     .cand_load(cand_load),
     .issue(issue),
@@ -67,4 +56,22 @@ bind sar_peel_ctx sar_peel_ctx_chk #(
     .link_missing(link_missing),
     .walk_end(walk_end),
     .seed_odd(seed_odd)
+);
+
+bind sar_peel_query sar_peel_query_chk #(
+    .QueryDepth(QueryDepth)
+) u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .query_valid(query_valid),
+    .query_ready(query_ready),
+    .query_vertex(query_vertex),
+    .qbuf_count(qbuf_count),
+    .qbuf_push(qbuf_push),
+    .q_count(q_count),
+    .q_waiting(q_waiting),
+    .fill_shadow_match(fill_tree == q_tree[q_fill_ptr] && fill_child == (q_index[q_fill_ptr] != '0)),
+    .head_bypass(head_bypass),
+    .head_at_fill(q_head_ptr == q_fill_ptr)
 );

@@ -19,7 +19,6 @@ module sar_peel_chk
     input logic   vtx_req_expand,
     input tag_t   vtx_req_tag,
 
-    input logic edge_req_valid,
     input logic [Contexts-1:0] ctx_turn_done,
     input logic corr_valid
 );
@@ -40,10 +39,6 @@ module sar_peel_chk
   a_query_read_only :
   assert property (vtx_req_valid |-> !vtx_req_expand)
   else $error("peel query with expand set");
-
-  a_no_edge_access :
-  assert property (!edge_req_valid)
-  else $error("edge-state request from the peeler");
 
   a_one_turn :
   assert property ($onehot0(ctx_turn_done))

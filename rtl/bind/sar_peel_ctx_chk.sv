@@ -3,9 +3,7 @@ module sar_peel_ctx_chk
 #(
     parameter int unsigned Depth = StackDepth,
     parameter int unsigned RobDepth = 8,
-    parameter int unsigned QueryDepth = 4,
     parameter int unsigned EmitDepth = 4,
-    localparam int unsigned BufferDepth = 2,
     localparam int unsigned IndexWidth = $clog2(Depth + 1)
 ) (
     input logic clk,
@@ -25,10 +23,8 @@ module sar_peel_ctx_chk
     input logic rsp_slot_valid,
     input logic rsp_slot_done,
 
-    input logic   query_valid,
-    input logic   query_ready,
-    input coord_t query_vertex,
-    input logic   edges_valid,
+    input logic edges_valid,
+    input logic fill,
 
     input logic emit_valid,
     input logic emit_ready,
@@ -37,15 +33,8 @@ module sar_peel_ctx_chk
 
     input logic [IndexWidth-1:0] push_ptr,
     input logic [IndexWidth-1:0] visit_ptr,
-    input logic [$clog2(BufferDepth):0] qbuf_count,
-    input logic qbuf_push,
-    input logic [$clog2(QueryDepth):0] q_count,
-    input logic [$clog2(QueryDepth):0] q_waiting,
-    input logic fill_shadow_match,
     input logic [$clog2(RobDepth):0] rob_count,
     input logic [$clog2(EmitDepth):0] emit_count,
-    input logic head_bypass,
-    input logic head_at_fill,
     input logic cand_valid,
     input logic cand_load,
     input logic issue,
@@ -56,9 +45,6 @@ module sar_peel_ctx_chk
     input logic walk_end,
     input logic seed_odd
 );
-
-  localparam int unsigned BufferCountWidth = $clog2(BufferDepth) + 1;
-  localparam int unsigned QueryCountWidth = $clog2(QueryDepth) + 1;
 
   default clocking @(posedge clk);
   endclocking
@@ -77,17 +63,13 @@ module sar_peel_ctx_chk
       !uf_req_peel.toggle_residual)
   else $error("root-table request %s is not a peel operation", uf_req_op.name());
 
-  a_query_stable :
-  assert property (query_valid && !query_ready |=> query_valid && $stable(query_vertex))
-  else $error("incident-edge query changed before it was taken");
-
   a_emit_stable :
   assert property (emit_valid && !emit_ready |=> emit_valid && $stable(emit_edge))
   else $error("correction edge changed before it was taken");
 
   // responses only for requests in flight
   a_query_response :
-  assert property (edges_valid && !idle |-> q_waiting != '0)
+  assert property (edges_valid && !idle |-> fill)
   else $error("incident edges arrived with no query in flight");
 
   a_reach_response :
@@ -95,23 +77,6 @@ module sar_peel_ctx_chk
   else $error("reach response for a free or finished reorder entry");
 
   // queue and stack bounds
-  a_query_queue :
-  assert property (q_count <= ($clog2(QueryDepth) + 1)'(QueryDepth) && q_waiting <= q_count)
-  else $error("response queue holds %0d entries, %0d waiting", q_count, q_waiting);
-
-  a_query_buffer :
-  assert property (qbuf_count <= BufferCountWidth'(BufferDepth) &&
-      !(qbuf_push && qbuf_count == BufferCountWidth'(BufferDepth)))
-  else $error("query buffer overflow");
-
-  a_query_total :
-  assert property (q_count + QueryCountWidth'(qbuf_count) <= QueryCountWidth'(QueryDepth))
-  else $error("%0d queries held for a response queue of %0d", q_count + qbuf_count, QueryDepth);
-
-  a_fill_tree :
-  assert property (q_waiting != '0 |-> fill_shadow_match)
-  else $error("tree edge register differs from the entry at the fill pointer");
-
   a_rob_bound :
   assert property (rob_count <= ($clog2(RobDepth) + 1)'(RobDepth) && !(allocate && rob_full))
   else $error("reorder buffer overflow");
@@ -127,11 +92,6 @@ module sar_peel_ctx_chk
   a_stack_empty_when_idle :
   assert property (searching |-> push_ptr != '0)
   else $error("search running on an empty stack");
-
-  // a response goes straight to the candidate only for the head entry
-  a_bypass_head :
-  assert property (head_bypass |-> head_at_fill)
-  else $error("response taken past the head of the response queue");
 
   // the candidate is loaded only when it leaves or is empty
   a_candidate_held :

@@ -46,7 +46,6 @@ module tb_core;
   sar_vtx_if grow_vtx ();
   sar_vtx_if peel_vtx ();
   sar_edge_if #(.PORTS(Lanes)) grow_edge ();
-  sar_edge_if #(.PORTS(1)) peel_edge ();
   sar_uf_if #(.LANES(Lanes)) grow_uf ();
   sar_uf_if #(.LANES(Contexts)) peel_uf ();
 
@@ -57,8 +56,7 @@ module tb_core;
       .csr(csr.graph),
       .grow_vtx(grow_vtx.server),
       .peel_vtx(peel_vtx.server),
-      .grow_edge(grow_edge.server),
-      .peel_edge(peel_edge.server)
+      .grow_edge(grow_edge.server)
   );
 
   sar_grow u_grow (
@@ -692,11 +690,6 @@ module tb_core;
     peel_vtx.req_vertex = '0;
     peel_vtx.req_expand = 1'b0;
     peel_vtx.req_tag = '0;
-    peel_edge.req_valid = '0;
-    peel_edge.req_op[0] = EDGE_READ;
-    peel_edge.req_edge[0] = '0;
-    peel_edge.req_wdata[0] = '0;
-    peel_edge.req_tag[0] = '0;
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

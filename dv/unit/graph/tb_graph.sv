@@ -9,8 +9,6 @@ module tb_graph;
   localparam int unsigned AbortRuns = 8;
   localparam int unsigned AbortIdleLimit = 16;
   localparam int unsigned NoVertex = 32'hffff_ffff;
-  localparam int unsigned EdgePorts = Lanes + 1;
-  localparam int unsigned PeelPort = Lanes;
   localparam weight_table_t RandomWeights = 32'h2b3c_4d5e;
   localparam weight_table_t SecondWeights = 32'h9a17_6f31;
 
@@ -57,7 +55,7 @@ module tb_graph;
   int unsigned abort_idle_max = 0;
 
   vtx_request_t vtx_pending[2][$];
-  edge_request_t edge_pending[EdgePorts][$];
+  edge_request_t edge_pending[Lanes][$];
   bit stop_traffic = 1'b0;
 
   semaphore vertex_port_lock = new(1);
@@ -69,7 +67,6 @@ module tb_graph;
   sar_vtx_if grow_vtx ();
   sar_vtx_if peel_vtx ();
   sar_edge_if #(.PORTS(Lanes)) grow_edge ();
-  sar_edge_if #(.PORTS(1)) peel_edge ();
 
   sar_graph u_dut (
       .clk(clk),
@@ -78,8 +75,7 @@ module tb_graph;
       .csr(csr.graph),
       .grow_vtx(grow_vtx.server),
       .peel_vtx(peel_vtx.server),
-      .grow_edge(grow_edge.server),
-      .peel_edge(peel_edge.server)
+      .grow_edge(grow_edge.server)
   );
 
   initial begin
@@ -492,12 +488,6 @@ module tb_graph;
                                 grow_edge.rsp_rdata[l]);
         end
       end
-      if (peel_edge.rsp_valid[0]) begin
-        if (edge_pending[PeelPort].size() == 0) fail("peel edge response without request");
-        else
-          check_edge_response(PeelPort, edge_pending[PeelPort].pop_front(), peel_edge.rsp_tag[0],
-                              peel_edge.rsp_rdata[0]);
-      end
 
       if (grow_vtx.req_valid && grow_vtx.req_ready) begin
         vtx_pending[0].push_back('{to_vertex(grow_vtx.req_vertex), grow_vtx.req_expand,
@@ -513,15 +503,11 @@ module tb_graph;
                                     grow_edge.req_wdata[l], grow_edge.req_tag[l]});
         end
       end
-      if (peel_edge.req_valid[0] && peel_edge.req_ready[0]) begin
-        edge_pending[PeelPort].push_back('{peel_edge.req_op[0], peel_edge.req_edge[0],
-                                         peel_edge.req_wdata[0], peel_edge.req_tag[0]});
-      end
 
       // abort and clear drop the requests in flight
       if (ctrl.abort || ctrl.clear) begin
         for (int unsigned p = 0; p < 2; p++) vtx_pending[p].delete();
-        for (int unsigned p = 0; p < EdgePorts; p++) edge_pending[p].delete();
+        for (int unsigned p = 0; p < Lanes; p++) edge_pending[p].delete();
       end
       if (ctrl.clear) begin
         reset_model();
@@ -540,7 +526,6 @@ module tb_graph;
   function automatic logic ready_of(int unsigned source);
     if (source == SourceGrowVertex) return grow_vtx.req_ready;
     if (source == SourcePeelVertex) return peel_vtx.req_ready;
-    if (source - SourceLane == PeelPort) return peel_edge.req_ready[0];
     return grow_edge.req_ready[source-SourceLane];
   endfunction
 
@@ -575,29 +560,19 @@ module tb_graph;
 
   task automatic drive_edge(int unsigned port, edge_op_e op, edge_ref_t edge_ref,
                             edge_state_t wdata, tag_t tag);
-    if (port == PeelPort) begin
-      peel_edge.req_valid[0] = 1'b1;
-      peel_edge.req_op[0] = op;
-      peel_edge.req_edge[0] = edge_ref;
-      peel_edge.req_wdata[0] = wdata;
-      peel_edge.req_tag[0] = tag;
-      wait_taken(SourceLane + PeelPort);
-      peel_edge.req_valid[0] = 1'b0;
-    end else begin
-      grow_edge.req_valid[port] = 1'b1;
-      grow_edge.req_op[port] = op;
-      grow_edge.req_edge[port] = edge_ref;
-      grow_edge.req_wdata[port] = wdata;
-      grow_edge.req_tag[port] = tag;
-      wait_taken(SourceLane + port);
-      grow_edge.req_valid[port] = 1'b0;
-    end
+    grow_edge.req_valid[port] = 1'b1;
+    grow_edge.req_op[port] = op;
+    grow_edge.req_edge[port] = edge_ref;
+    grow_edge.req_wdata[port] = wdata;
+    grow_edge.req_tag[port] = tag;
+    wait_taken(SourceLane + port);
+    grow_edge.req_valid[port] = 1'b0;
   endtask
 
   function automatic int unsigned pending_count();
     int unsigned count;
     count = vtx_pending[0].size() + vtx_pending[1].size();
-    for (int unsigned p = 0; p < EdgePorts; p++) count += edge_pending[p].size();
+    for (int unsigned p = 0; p < Lanes; p++) count += edge_pending[p].size();
     return count;
   endfunction
 
@@ -697,14 +672,11 @@ module tb_graph;
     end
   endtask
 
-  task automatic edge_requester(int unsigned port, int unsigned ops, bit peel_ops);
+  task automatic edge_requester(int unsigned port, int unsigned ops);
     int unsigned address;
-    edge_op_e op;
     for (int unsigned n = 0; n < ops && !stop_traffic; n++) begin
       address = region_edges[$urandom_range(region_edges.size()-1)];
-      op = random_op();
-      if (peel_ops && op == EDGE_WRITE && $urandom_range(1) == 0) op = EDGE_READ;
-      drive_edge(port, op, lattice[address].edge_ref, random_state(), tag_t'(n));
+      drive_edge(port, random_op(), lattice[address].edge_ref, random_state(), tag_t'(n));
       if ($urandom_range(2) == 0) @(negedge clk);
     end
   endtask
@@ -715,10 +687,10 @@ module tb_graph;
       vertex_requester(1, queries / 4, 1'b0);
       vertex_requester(2, queries / 4, 1'b0);
       vertex_requester(3, queries / 4, 1'b0);
-      edge_requester(0, edge_ops, 1'b0);
-      edge_requester(1, edge_ops, 1'b0);
-      edge_requester(2, edge_ops, 1'b0);
-      edge_requester(3, edge_ops, 1'b0);
+      edge_requester(0, edge_ops);
+      edge_requester(1, edge_ops);
+      edge_requester(2, edge_ops);
+      edge_requester(3, edge_ops);
     join
   endtask
 
@@ -825,7 +797,6 @@ module tb_graph;
     grow_vtx.req_valid = 1'b0;
     peel_vtx.req_valid = 1'b0;
     grow_edge.req_valid = '0;
-    peel_edge.req_valid = '0;
     model_weights = WeightsReset;
     reset_model();
 
@@ -873,16 +844,14 @@ module tb_graph;
     $display("tb_graph: random run, %0d vertex and %0d edge responses, %0d fresh hand-outs",
              vertex_responses, edge_responses, fresh_total);
 
-    // the peel ports
+    // the peel vertex port
     set_window(1'b0, 20, PHASE_PEEL);
     build_region();
-    fork
-      for (int unsigned n = 0; n < PeelQueries; n++) begin
-        drive_vertex(1'b1, region_vertices[$urandom_range(region_vertices.size()-1)],
-                     $urandom_range(1), tag_t'(n));
-      end
-      edge_requester(PeelPort, PeelQueries, 1'b1);
-    join
+    for (int unsigned n = 0; n < PeelQueries; n++) begin
+      int unsigned vertex;
+      vertex = region_vertices[$urandom_range(region_vertices.size()-1)];
+      drive_vertex(1'b1, vertex, $urandom_range(1), tag_t'(n));
+    end
     wait_idle();
     $display("tb_graph: peel run done");
 

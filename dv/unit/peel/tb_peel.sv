@@ -25,7 +25,6 @@ module tb_peel;
   sar_ctrl_if ctrl ();
   sar_seedrd_if seeds ();
   sar_vtx_if vtx ();
-  sar_edge_if #(.PORTS(1)) edges ();
   sar_uf_if #(.LANES(Contexts)) uf ();
   sar_corr_if corr ();
   sar_carry_if carry ();
@@ -42,7 +41,6 @@ module tb_peel;
       .ctrl(ctrl.peel),
       .seeds(seeds.reader),
       .vtx(vtx.client),
-      .edges(edges.client),
       .uf(uf.client),
       .corr(corr.src)
   );
@@ -911,8 +909,6 @@ module tb_peel;
     ctrl.rec_rounds = '0;
     ctrl.rec_first_round = '0;
     ctrl.rec_generation = '0;
-    edges.req_ready = '1;
-    edges.rsp_valid = '0;
     vtx.req_ready = 1'b0;
     vtx.rsp_valid = 1'b0;
     uf.req_ready = '0;
