@@ -1,6 +1,8 @@
 POPPY ?= poppy
 VERILATOR ?= verilator
 VERILATOR_COVERAGE ?= verilator_coverage
+# the simulator's build of a C++ harness takes Verilator's options
+SIM_VERILATE = $(POPPY) verilate
 SLANG ?= slang
 GATESYN ?= gatesyn
 PYTHON ?= python3
