@@ -1,4 +1,8 @@
 include tools/flow.mk
+include dv/model/model.mk
+include dv/harness/harness.mk
+include dv/mutants/mutants.mk
+include formal/formal.mk
 
 .DEFAULT_GOAL := all
 
@@ -12,11 +16,14 @@ build_list = $(or $($(1).list),rtl/$(1))
 build_sdc = $(or $($(1).sdc),syn/$(call build_top,$(1)).sdc)
 
 UNIT_BENCHES := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
-TOP_TESTS ?=
+TOP_TESTS ?= model-check top-test
 
-.PHONY: all lint test elab synth coverage formal mutants pnr model no-unit-benches
+.PHONY: all ci lint test elab synth coverage model-check no-unit-benches
 
 all: lint test elab
+
+# everything CI runs
+ci: check-tools lint test elab coverage formal mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 lint-%:
@@ -40,5 +47,7 @@ synth-%:
 pnr: synth-sar_ufd
 	$(call pnr_build,sar_ufd,sar_ufd,syn/config.mk,$(call build_sdc,sar_ufd))
 
-coverage formal mutants model:
-	@echo "[FAIL] $@: this check is not built yet"; exit 1
+coverage: top-coverage
+
+model-check:
+	$(call checked,model self-test,$(MODEL_DIR)/test.log,$(MAKE) --no-print-directory model-test)
