@@ -40,6 +40,8 @@ def read_endpoints(path, allow_empty=False):
         match = re.fullmatch(r"Endpoint (\S+), slack (-?[0-9.]+), from (\S+)", line.strip())
         if match:
             paths.append((match.group(1), float(match.group(2)), match.group(3)))
+        elif allow_empty and line.strip().lower() == "no path is found" and not paths:
+            continue
         elif line.strip():
             fail(f"{path} has an unread line: {line}")
     return paths
