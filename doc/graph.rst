@@ -68,10 +68,11 @@ Pipeline
 stage   work
 ======= =================================================================================
 request the request is registered
-edges   incident_edge and incident_valid for the nine slots
-place   class, endpoints, boundary flag, bank, address and word position of each slot
+edges   incident_edge, incident_valid, bank, address and word position for the nine slots
+place   class, endpoints and boundary flag of each slot, the banks needed and their addresses
 issue   the bank scheduler grants the banks and registers each bank's port
-read    the SRAM and the valid bit are read from the registered port
+read    the SRAM and the valid bit are read from the registered port, the places to change are
+        decoded
 data    the word is masked by its valid bit, the states are extracted, the new word formed
 write   the new word is written back if any state changed, and the response is driven
 ======= =================================================================================

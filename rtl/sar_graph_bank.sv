@@ -53,21 +53,25 @@ module sar_graph_bank
   logic [IncidentSlots-1:0] data_slot_hit_q;
   pos_t data_slot_pos_q[IncidentSlots];
   edge_class_t data_slot_class_q[IncidentSlots];
-  edge_op_e data_op_q;
   pos_t data_pos_q;
   edge_state_t data_wdata_q;
   logic data_word_valid_q;
   logic data_forward_q;
+  logic [WordSlots-1:0] data_expand_hit_q;
+  logic [WordSlots-1:0] data_write_hit_q;
+  logic [WordSlots-1:0] data_unfreeze_hit_q;
 
   // write-back stage
   logic wb_valid_q;
   word_t wb_word_q;
 
-  logic forward;
   word_t old_word;
   word_t new_word;
   logic [WordSlots-1:0] changed;
-  logic [WordSlots-1:0] expand_hit;
+  logic changing;
+  logic [WordSlots-1:0] read_expand_hit;
+  logic [WordSlots-1:0] read_write_hit;
+  logic [WordSlots-1:0] read_unfreeze_hit;
   weight_t expand_weight[WordSlots];
   weight_t slot_weight[IncidentSlots];
 
@@ -139,12 +143,37 @@ module sar_graph_bank
     end
   end
 
+  // places that the access changes
+  always_comb begin
+    for (int unsigned p = 0; p < WordSlots; p++) begin
+      read_expand_hit[p] = 1'b0;
+      for (int unsigned k = 0; k < IncidentSlots; k++) begin
+        read_expand_hit[p] = read_expand_hit[p] ||
+            (read_slot_hit[k] && read_slot_pos[k] == pos_t'(p));
+      end
+      read_expand_hit[p] = read_expand_hit[p] && read_vertex_q && read_expand;
+      read_write_hit[p] = !read_vertex_q && read_op_q == EDGE_WRITE && read_pos_q == pos_t'(p);
+      read_unfreeze_hit[p] = !read_vertex_q && read_op_q == EDGE_UNFREEZE &&
+          read_pos_q == pos_t'(p);
+    end
+  end
+
   // data stage
+  // The change of each place is decoded a stage early and the forward select is taken from
+  // changing, so that no flag of the access fans out to every place of the word.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       data_valid_q <= 1'b0;
+      data_expand_hit_q <= '0;
+      data_write_hit_q <= '0;
+      data_unfreeze_hit_q <= '0;
+      data_forward_q <= 1'b0;
     end else begin
       data_valid_q <= read_valid_q;
+      data_expand_hit_q <= read_valid_q ? read_expand_hit : '0;
+      data_write_hit_q <= read_valid_q ? read_write_hit : '0;
+      data_unfreeze_hit_q <= read_valid_q ? read_unfreeze_hit : '0;
+      data_forward_q <= read_valid_q && changing && port_addr_q == data_addr_q;
     end
   end
 
@@ -156,20 +185,16 @@ module sar_graph_bank
       data_slot_hit_q <= read_slot_hit;
       data_slot_pos_q <= read_slot_pos;
       data_slot_class_q <= read_slot_class;
-      data_op_q <= read_op_q;
       data_pos_q <= read_pos_q;
       data_wdata_q <= read_wdata_q;
       data_word_valid_q <= word_valid_q[port_addr_q];
-      data_forward_q <= port_addr_q == data_addr_q;
     end
   end
 
   // The word read right after a read-modify-write of the same word is stale, because the write
   // lands one cycle later. It is replaced by the word being written.
-  assign forward = wb_valid_q && data_forward_q;
-
   always_comb begin
-    if (forward) begin
+    if (data_forward_q) begin
       old_word = wb_word_q;
     end else if (data_word_valid_q) begin
       old_word = ram.rdata;
@@ -187,11 +212,9 @@ module sar_graph_bank
 
   always_comb begin
     for (int unsigned p = 0; p < WordSlots; p++) begin
-      expand_hit[p] = 1'b0;
       expand_weight[p] = '0;
       for (int unsigned k = 0; k < IncidentSlots; k++) begin
         if (data_slot_hit_q[k] && data_slot_pos_q[k] == pos_t'(p)) begin
-          expand_hit[p] = 1'b1;
           expand_weight[p] = expand_weight[p] | slot_weight[k];
         end
       end
@@ -205,23 +228,19 @@ module sar_graph_bank
     for (int unsigned p = 0; p < WordSlots; p++) begin
       state = old_word[p*StateWidth+:StateWidth];
       changed[p] = 1'b0;
-      if (data_vertex_q) begin
-        if (data_expand_q && expand_hit[p]) begin
-          changed[p] = !state.stored || state.frozen;
-          if (!state.stored) begin
-            state.stored = 1'b1;
-            state.remaining = expand_weight[p];
-          end
-          state.frozen = 1'b0;
+      if (data_expand_hit_q[p]) begin
+        changed[p] = !state.stored || state.frozen;
+        if (!state.stored) begin
+          state.stored = 1'b1;
+          state.remaining = expand_weight[p];
         end
-      end else if (data_pos_q == pos_t'(p)) begin
-        if (data_op_q == EDGE_WRITE) begin
-          changed[p] = 1'b1;
-          state = data_wdata_q;
-        end else if (data_op_q == EDGE_UNFREEZE) begin
-          changed[p]   = state.frozen;
-          state.frozen = 1'b0;
-        end
+        state.frozen = 1'b0;
+      end else if (data_write_hit_q[p]) begin
+        changed[p] = 1'b1;
+        state = data_wdata_q;
+      end else if (data_unfreeze_hit_q[p]) begin
+        changed[p]   = state.frozen;
+        state.frozen = 1'b0;
       end
       new_word[p*StateWidth+:StateWidth] = state;
     end
@@ -249,11 +268,13 @@ module sar_graph_bank
   assign lane_state = old_word[data_pos_q*StateWidth+:StateWidth];
 
   // write-back
+  assign changing   = data_valid_q && changed != '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       wb_valid_q <= 1'b0;
     end else begin
-      wb_valid_q <= data_valid_q && changed != '0;
+      wb_valid_q <= changing;
     end
   end
 

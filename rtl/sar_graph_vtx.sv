@@ -61,6 +61,7 @@ module sar_graph_vtx
   tag_t edges_tag_q;
   logic [IncidentSlots-1:0] edges_exist_q;
   edge_ref_t edges_ref_q[IncidentSlots];
+  store_loc_t edges_loc_q[IncidentSlots];
 
   // candidate
   logic cand_source_q;
@@ -72,7 +73,7 @@ module sar_graph_vtx
   pos_t cand_slot_pos_q[IncidentSlots];
 
   incident_t slot_meta[IncidentSlots];
-  store_loc_t slot_loc[IncidentSlots];
+  bank_mask_t slot_bank[IncidentSlots];
   bank_mask_t slot_need;
   bank_addr_t slot_addr[Banks];
 
@@ -141,25 +142,20 @@ module sar_graph_vtx
       edges_exist_q <= incident_valid(req_q.vertex, last_round, top_open);
       for (int unsigned k = 0; k < IncidentSlots; k++) begin
         edges_ref_q[k] <= incident_edge(req_q.vertex, k);
+        edges_loc_q[k] <= store_loc(incident_edge(req_q.vertex, k));
       end
     end
   end
 
-  // endpoints, class and place of each edge
+  // endpoints and class of each edge
   always_comb begin
     coord_t lower;
     coord_t upper;
     logic   boundary;
 
-    slot_need = '0;
-    for (int unsigned b = 0; b < Banks; b++) begin
-      slot_addr[b] = '0;
-    end
-
     for (int unsigned k = 0; k < IncidentSlots; k++) begin
       lower = edge_lower(edges_ref_q[k]);
       upper = edge_upper(edges_ref_q[k], last_round, top_open, boundary);
-      slot_loc[k] = store_loc(edges_ref_q[k]);
 
       slot_meta[k] = '0;
       if (edges_exist_q[k]) begin
@@ -174,9 +170,26 @@ module sar_graph_vtx
         end else begin
           slot_meta[k].other = upper;
         end
+      end
+    end
+  end
 
-        slot_need[slot_loc[k].bank] = 1'b1;
-        slot_addr[slot_loc[k].bank] = slot_addr[slot_loc[k].bank] | slot_loc[k].addr;
+  // bank needs and addresses
+  // The slots that fall into one bank share its word, so their addresses are merged by an and-or
+  // rather than by writes indexed with the bank, which would chain the nine slots.
+  always_comb begin
+    for (int unsigned k = 0; k < IncidentSlots; k++) begin
+      for (int unsigned b = 0; b < Banks; b++) begin
+        slot_bank[k][b] = edges_exist_q[k] && edges_loc_q[k].bank == bank_t'(b);
+      end
+    end
+
+    for (int unsigned b = 0; b < Banks; b++) begin
+      slot_need[b] = 1'b0;
+      slot_addr[b] = '0;
+      for (int unsigned k = 0; k < IncidentSlots; k++) begin
+        slot_need[b] = slot_need[b] || slot_bank[k][b];
+        slot_addr[b] = slot_addr[b] | (edges_loc_q[k].addr & {BankAddrWidth{slot_bank[k][b]}});
       end
     end
   end
@@ -200,8 +213,8 @@ module sar_graph_vtx
       cand_slot_q <= slot_meta;
       cand_slot_valid_q <= edges_exist_q;
       for (int unsigned k = 0; k < IncidentSlots; k++) begin
-        cand_slot_bank_q[k] <= slot_loc[k].bank;
-        cand_slot_pos_q[k]  <= slot_loc[k].pos;
+        cand_slot_bank_q[k] <= edges_loc_q[k].bank;
+        cand_slot_pos_q[k]  <= edges_loc_q[k].pos;
       end
     end
   end

@@ -329,7 +329,6 @@ module sar_grow_walk
       for (int l = 0; l < Lists; l++) begin
         for (int s = 0; s < SubLists; s++) begin
           head_q[l][s] <= '0;
-          walk_head_q[l][s] <= '0;
         end
       end
     end else begin
@@ -338,9 +337,6 @@ module sar_grow_walk
           if (take_lists[l]) begin
             walk_valid_q[l] <= head_valid_q[l];
             head_valid_q[l] <= '0;
-            for (int s = 0; s < SubLists; s++) begin
-              walk_head_q[l][s] <= head_q[l][s];
-            end
           end
         end
       end
@@ -348,6 +344,27 @@ module sar_grow_walk
         head_q[link_target_q][link_side] <= link_index;
         head_valid_q[link_target_q][link_side] <= 1'b1;
         push_side_q[link_target_q] <= !link_side;
+      end
+    end
+  end
+
+  // The walk heads are not reset by clear, whose fan-out makes it late at their enables. A list
+  // is walked only after the take that copies its heads, so a head left from before the clear is
+  // never read.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int l = 0; l < Lists; l++) begin
+        for (int s = 0; s < SubLists; s++) begin
+          walk_head_q[l][s] <= '0;
+        end
+      end
+    end else if (take) begin
+      for (int l = 0; l < Lists; l++) begin
+        if (take_lists[l]) begin
+          for (int s = 0; s < SubLists; s++) begin
+            walk_head_q[l][s] <= head_q[l][s];
+          end
+        end
       end
     end
   end

@@ -51,10 +51,11 @@ module sar_ingest_extract
   typedef logic [CheckRows-1:0] row_flags_t;
   typedef logic [CheckSlots-1:0] slot_bits_t;
 
-  // lowest set bit and the rows left behind it
+  // lowest set bit, the rows left behind it and whether it is the last
   typedef struct packed {
     check_mask_t pick;
     row_flags_t  rows;
+    logic        last;
   } search_t;
 
   function automatic row_flags_t rows_with_bits(check_mask_t mask);
@@ -66,37 +67,45 @@ module sar_ingest_extract
   endfunction
 
   // The search takes the lowest row from the row flags and then the lowest slot of that row,
-  // which keeps it off an 84-bit priority chain.
+  // which keeps it off an 84-bit priority chain. Each row is searched and checked for a second
+  // bit on its own and the row flags only select the result, so the last-defect flag does not
+  // wait for the first row to be gathered through a mux.
   function automatic search_t search(check_mask_t mask, row_flags_t rows);
     row_flags_t first_row;
+    row_flags_t several;
     slot_bits_t bits;
-    slot_bits_t first_slot;
     logic row_seen;
     logic slot_seen;
-    logic several;
+    logic rows_paired;
     search_t result;
     row_seen = 1'b0;
     for (int unsigned r = 0; r < CheckRows; r++) begin
       first_row[r] = rows[r] && !row_seen;
       row_seen = row_seen || rows[r];
     end
-    bits = '0;
+
     for (int unsigned r = 0; r < CheckRows; r++) begin
-      bits = bits | (mask[r*CheckSlots+:CheckSlots] & {CheckSlots{first_row[r]}});
-    end
-    slot_seen = 1'b0;
-    several   = 1'b0;
-    for (int unsigned k = 0; k < CheckSlots; k++) begin
-      first_slot[k] = bits[k] && !slot_seen;
-      several = several || (bits[k] && slot_seen);
-      slot_seen = slot_seen || bits[k];
-    end
-    for (int unsigned r = 0; r < CheckRows; r++) begin
+      bits = mask[r*CheckSlots+:CheckSlots];
+      slot_seen = 1'b0;
+      several[r] = 1'b0;
       for (int unsigned k = 0; k < CheckSlots; k++) begin
-        result.pick[r*CheckSlots+k] = first_row[r] && first_slot[k];
+        result.pick[r*CheckSlots+k] = first_row[r] && bits[k] && !slot_seen;
+        slot_seen = slot_seen || bits[k];
+        for (int unsigned j = 0; j < k; j++) begin
+          several[r] = several[r] || (bits[j] && bits[k]);
+        end
       end
     end
-    result.rows = rows & ~({CheckRows{!several}} & first_row);
+
+    rows_paired = 1'b0;
+    for (int unsigned r = 0; r < CheckRows; r++) begin
+      for (int unsigned j = 0; j < r; j++) begin
+        rows_paired = rows_paired || (rows[j] && rows[r]);
+      end
+    end
+
+    result.rows = rows & ~(first_row & ~several);
+    result.last = !rows_paired && (first_row & several) == '0;
     return result;
   endfunction
 
@@ -184,13 +193,13 @@ module sar_ingest_extract
       scan_pick_q  <= load_search.pick;
       scan_rest_q  <= round_mask_q & ~load_search.pick;
       scan_rows_q  <= load_search.rows;
-      scan_last_q  <= load_search.rows == '0;
+      scan_last_q  <= load_search.last;
       scan_round_q <= round_local_q;
     end else if (scan_advance) begin
       scan_pick_q <= next_search.pick;
       scan_rest_q <= scan_rest_q & ~next_search.pick;
       scan_rows_q <= next_search.rows;
-      scan_last_q <= next_search.rows == '0;
+      scan_last_q <= next_search.last;
     end
   end
 
