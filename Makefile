@@ -22,8 +22,12 @@ TOP_TESTS ?= model-check top-test
 
 all: lint test elab
 
-# everything CI runs
-ci: check-tools lint test elab coverage formal mutants
+# everything CI runs, one group after the other so that the heavy groups do not share the cores
+CI_GROUPS := "check-tools lint elab test" coverage formal mutants
+ci:
+	@status=0; for goals in $(CI_GROUPS); do \
+	  $(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target $$goals || status=1; \
+	done; exit $$status
 
 lint: $(addprefix lint-,$(BUILDS))
 lint-%:

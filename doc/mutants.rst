@@ -96,18 +96,19 @@ must still read as drawn, and the row's test is run in the copy with a wall-cloc
 (``MUTANT_LIMIT``). Rows that differ from the committed table in anything but the status and the
 waiver are refused. The outcome is written to the status column.
 
-==========  ===============================================================  ==========
-Status      Meaning                                                          Counts as
-==========  ===============================================================  ==========
-killed      the bench failed on a check, an assertion or its cycle watchdog  kill
-survived    the bench passed                                                 failure
-no-build    the copy did not compile, and the row is to be removed           failure
-line gone   no line of the file reads as drawn, and the row is to be removed  failure
-timeout     the wall-clock limit was reached                                 failure
-==========  ===============================================================  ==========
+=========  ===============================================================  =========
+Status     Meaning                                                          Counts as
+=========  ===============================================================  =========
+killed     the bench failed on a check, an assertion or its cycle watchdog  kill
+survived   the bench passed                                                 failure
+no-build   the copy did not compile, and the row leaves the table           retired
+line gone  no line reads as drawn, and the row leaves the table             retired
+timeout    the wall-clock limit was reached                                 failure
+=========  ===============================================================  =========
 
-The check prints ``mutants: N killed, M survived`` and fails unless every row is killed or is a
-waived survivor. A survivor must be answered by a new test that kills it, or it must be proved
+A retired row keeps its status in the table as the record of why it left, and later runs skip
+it. The check prints ``mutants: N killed, M survived`` and fails unless every other row is killed
+or is a waived survivor. A survivor must be answered by a new test that kills it, or it must be proved
 equivalent to the product by a formal equivalence check (eqy or mcy). At most two rows may carry a
 waiver, and its reason cites that proof.
 

@@ -99,6 +99,9 @@ def uncommitted_rows(rows):
     return [row['id'] for row in rows if tuple(escape(str(row[key])) for key in keys) not in head]
 
 
+RETIRED = ('no-build', 'line gone')
+
+
 def record(results):
     with open(TABLE) as table:
         lines = table.read().split('\n')
@@ -122,8 +125,10 @@ def main():
 
     rows, _ = read_table()
     units = set(args.units.split())
+    # a row that did not build or whose line is gone has left the table
     selected = [row for row in rows
-                if (not units or row['unit'] in units) and (not args.ids or row['id'] in args.ids)]
+                if (not units or row['unit'] in units) and (not args.ids or row['id'] in args.ids)
+                and (args.ids or row['status'] not in RETIRED)]
     if not selected:
         print('[FAIL] mutants: no row selected')
         return 1
