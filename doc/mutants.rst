@@ -139,3 +139,10 @@ The outcome of each row is given by its status column.
 
 A drawn line that edits above it have moved is found again by its text when exactly one line of
 the file reads as drawn, so a row leaves the table only when its line has really changed.
+
+A survivor that cannot be told apart from the product is proved equal to it. Reset-value mutants
+differ only in states that reset never reaches, and eqy compares from any state, so these proofs
+are miters of product and mutant run from reset in SymbiYosys (dv/mutants/eqy/, make
+mutants-proofs, several minutes each, outside CI). Such a row carries its proof in the waiver
+column, starting with ``equivalent:``, and is not counted as a waiver. The one waiver is m09,
+whose eqy proof leaves the six partitions of the unreset ages open.

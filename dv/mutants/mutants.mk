@@ -9,3 +9,11 @@ mutants:
 
 mutants-draw:
 	@$(PYTHON) dv/mutants/draw.py
+
+# proofs that survivors are equal to the product from reset; several minutes each, outside CI
+MUTANT_PROOFS := m05 m09 m29 m39
+.PHONY: mutants-proofs
+mutants-proofs: $(addprefix mutants-proof-,$(MUTANT_PROOFS))
+mutants-proof-%:
+	$(call checked,mutant $* equal from reset,build/eqy/$*.log,\
+	  cd dv/mutants/eqy && timeout 1800 $(SBY) -f -d ../../../build/eqy/$* $*.sby)

@@ -136,7 +136,9 @@ def main():
     if uncommitted:
         print(f'[FAIL] mutants: {" ".join(uncommitted)} not committed as drawn')
         return 1
-    waived = [row['id'] for row in rows if row['waiver']]
+    # a survivor with a proof of equivalence cites it as 'equivalent: ...' and is not a waiver
+    waived = [row['id'] for row in rows
+              if row['waiver'] and not row['waiver'].startswith('equivalent:')]
     if len(waived) > MAX_WAIVERS:
         print(f'[FAIL] mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed')
         return 1
@@ -158,7 +160,8 @@ def main():
         waiver = status == 'survived' and row['waiver']
         if status != 'killed' and not waiver:
             failed.append(row['id'])
-        note = f'waived: {row["waiver"]}' if waiver else detail
+        note = (row['waiver'] if row['waiver'].startswith('equivalent:') else
+                f'waived: {row["waiver"]}') if waiver else detail
         print(f'{row["id"]} {row["unit"]} {row["test"]} {status}' + (f', {note}' if note else ''))
 
     counts = {status: sum(result[0] == status for result in results.values())

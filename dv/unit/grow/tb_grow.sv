@@ -34,6 +34,11 @@ module tb_grow;
   int unsigned dealt[Lanes];
   int unsigned deal_spread = 0;
   int unsigned deal_spread_max = 0;
+  uf_op_e sent_op[Lanes][1<<TagWidth];
+  bit in_unions = 1'b0;
+  bit reopened = 1'b0;
+  int unsigned reopen_unfreezes = 0;
+  int unsigned stray_unfreezes = 0;
 
   grow_ref model = new();
 
@@ -134,6 +139,50 @@ module tb_grow;
       if (dealt[i] < least) least = dealt[i];
     end
     if (most - least > deal_spread) deal_spread = most - least;
+  end
+
+  // A union of an active cluster with an inactive one of two or more vertices reopens that
+  // cluster, and only then are the frozen and dormant lists walked again, in the next step.
+  // Walking them in every step would only add cycles, so an unfreeze in any other step is an
+  // error.
+  function automatic bit reopens(uf_rsp_t rsp);
+    bit active_new;
+    bit active_a;
+    bit active_b;
+    active_new = rsp.new_rec.parity && !rsp.new_rec.boundary;
+    active_a   = rsp.root_rec_a.parity && !rsp.root_rec_a.boundary;
+    active_b   = rsp.root_rec_b.parity && !rsp.root_rec_b.boundary;
+    if (rsp.same || rsp.root_b == vertex_t'(BoundaryVertex)) return 1'b0;
+    return active_new && ((!active_a && rsp.root_rec_a.size > 1) ||
+                          (!active_b && rsp.root_rec_b.size > 1));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || ctrl.clear === 1'b1) begin
+      in_unions = 1'b0;
+      reopened  = 1'b0;
+    end else begin
+      for (int i = 0; i < Lanes; i++) begin
+        if (uf.rsp_valid[i] === 1'b1 && sent_op[i][uf.rsp_tag[i]] == UF_UNITE) begin
+          if (reopens(uf.rsp[i])) reopened = 1'b1;
+        end
+      end
+      for (int i = 0; i < Lanes; i++) begin
+        if (uf.req_valid[i] === 1'b1 && uf.req_ready[i] === 1'b1) begin
+          sent_op[i][uf.req_tag[i]] = uf.req_op[i];
+          if (uf.req_op[i] == UF_FIND) in_unions = 1'b0;
+          if (uf.req_op[i] == UF_UNITE && !in_unions) begin
+            in_unions = 1'b1;
+            reopened  = 1'b0;
+          end
+        end
+        if (edges.req_valid[i] === 1'b1 && edges.req_ready[i] === 1'b1 &&
+            edges.req_op[i] == EDGE_UNFREEZE) begin
+          if (reopened) reopen_unfreezes++;
+          else stray_unfreezes++;
+        end
+      end
+    end
   end
 
   function automatic int unsigned checker_failures();
@@ -288,6 +337,7 @@ module tb_grow;
     ok = 1'b1;
     peak_used = 0;
     deal_spread = 0;
+    stray_unfreezes = 0;
     assertions = checker_failures();
     timed_out = 1'b0;
     set_weights(table_in);
@@ -395,6 +445,11 @@ module tb_grow;
       ok = 1'b0;
     end
     if (deal_spread > deal_spread_max) deal_spread_max = deal_spread;
+    if (stray_unfreezes != 0) begin
+      $error("%s: %0d edges unfrozen in steps that follow no reopening union", name,
+             stray_unfreezes);
+      ok = 1'b0;
+    end
     if (u_uf.errors != 0 || u_graph.errors != 0) begin
       ok = 1'b0;
     end
@@ -530,6 +585,8 @@ module tb_grow;
     $display("tb_grow: %0d re-walks, %0d edges frozen, %0d unfrozen, %0d dormant in lane 0",
              rewalks, freezes, unfreezes, dormant);
     $display("tb_grow: edges dealt to the lanes in turn, largest lead %0d edge", deal_spread_max);
+    $display("tb_grow: frozen list walked only after a reopening union, %0d unfreezes checked",
+             reopen_unfreezes);
     if (failed != 0) begin
       $error("tb_grow: FAIL");
     end else begin
