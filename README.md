@@ -1,0 +1,96 @@
+# Sarissa-UFD
+
+Sarissa-UFD is a streaming weighted union-find decoder for one check type of a distance-13 rotated
+surface code, written in SystemVerilog for ASAP7 at 575 MHz. It takes one round of 84 detection
+bits per AXI4-Stream beat, decodes sliding windows of 26 rounds, and sends the correction of the
+oldest 13 rounds of each window as a 256-bit record with a 169-bit data-qubit flip mask and the
+logical-observable parity. Every window ends within a programmable cycle budget.
+
+```
+ s_axis --> sar_ingest --defects--> sar_grow <------> sar_uf <-----+
+               ^   |  window          |    ^                         |
+         carry |   v                  v    |                         |
+               | sar_seq --ctrl--> sar_graph <------ sar_peel -------+
+               |   |                                  |
+               +-- sar_commit <--- correction edges --+
+                   |
+ m_axis <----------+               APB <--> sar_csr
+```
+
+## Features
+
+- Decoding graph of the d=13 lattice with spacelike, timelike and diagonal hook edges and one
+  boundary vertex, generated from coordinates, 8,762 edges per window, 8 edge classes with 4-bit
+  weights from an APB shadow table applied at window openings.
+- Weighted growth on a 16-bucket radix queue in four lanes over a 1,024-entry boundary-edge store,
+  with lazy expansion, frozen and dormant lists and an active-cluster count.
+- Root table of 2,185 records in four SRAM banks, pipelined find with path compression, union by
+  size, forwarding of in-flight unions and lowest-lane priority on a shared root.
+- Peeling with four search contexts and a stack per context, correction edges streamed to commit.
+- Sliding windows of 26 rounds committing 13, carry of artificial defects across the commit line,
+  final windows of 1 to 26 rounds, sequence-error handling with a closing record, resync.
+- Programmable budget (default 7,000 cycles, minimum 32), failed records with a cause for budget,
+  defect store, edge store, peel stack and sequence errors.
+- APB4 registers with saturating counters and a 16-bin latency histogram; C header in
+  `sw/sar_ufd_regs.h`.
+
+The documents are in `doc/`: the specification, the interface (ports, record and registers), the
+microarchitecture, the edge-state unit, the reference model, the formal proofs, the mutants and
+the design review.
+
+## Running
+
+`make ci` runs every check that CI runs: lint, unit and top-level tests, elaboration, coverage,
+formal proofs and mutants. `make lint test elab` is the shorter loop. `make top-perf` runs the
+2,000-window performance runs (about 25 minutes), `make synth` synthesizes the full design, and
+`make pnr` runs the layout flow (release only). Which tool runs each step, and their versions,
+are in `tools/README.rst`.
+
+## Measured results
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| windows at 0.1% with no lost round and no budget failure | 2,000 of 2,000 | 2,000 | `top-perf` |
+| windows at 0.3% with no lost round and no budget failure | 2,000 of 2,000 | 2,000 | `top-perf` |
+| 99.9th-percentile latency at 0.1%, last round beat to record beat | 1,173 cycles | 2,300 cycles | `top-perf` |
+| median latency at 0.1% | 565 cycles | none | `top-perf` |
+| windows at 1% matching the model or flagged failed | 2,000 of 2,000 | all | `top-perf` |
+| failed fraction at 1% (nearly all on the edge store) | 0.74 | reported | `top-perf` |
+| line coverage of the RTL by the top-level tests | 98.5% (2,531 of 2,569) | 90% | `coverage` |
+| branch coverage of the RTL by the top-level tests | 98.6% (1,360 of 1,379) | 90% | `coverage` |
+| worst setup slack in synthesis, slow corner, 1,739 ps clock | +10.7 ps, no failing endpoint | 0 ps or more | `synth` |
+| layout estimate of synthesis at 1,739 ps | met with 3 ps to spare | met | `synth` |
+| cells and area | 228,981 cells, 48,027 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
+
+## Known issues
+
+Each line is a check that fails or was not run, a missed target, a feature not yet built, or a
+weakness found by reasoning.
+
+- Layout was run only to the floorplan (`make pnr` with `PNR_STAGE=floorplan`). Placement, clock
+  tree, routing, router DRC and the setup and hold slack at the slow and fast corners are not
+  measured, so the design is not released.
+- The routed and synthesized netlists have not been proved equal to the RTL, and the synthesized
+  netlist has not been simulated from unknown values. Both are release steps that were not run.
+- The timing margin is thin: +10.7 ps in synthesis and 3 ps in the layout estimate, on a root-table
+  buffer path. Synthesis results moved by tens of picoseconds from run to run during closure.
+- The root-table proofs are bounded (depth 14 for the partition checks, 27 and 28 for progress and
+  control) at 8 vertices, 2 lanes and a 4-entry forwarding buffer, and the partition checks start
+  from zeroed flops. The unite bound of 18 cycles holds only within that depth, and peel-phase
+  operations are not reached by the proofs.
+- A window with more than 512 defects always overflows the boundary-edge store during seeding
+  first, so a record with cause defect store and the CNT_FAIL_DEFECT counter are never seen at the
+  ports. The defect-store overflow logic is exercised only through that path.
+- Counter saturation at 0xFFFFFFFF is tested only in the register bench, by preloading a counter,
+  because the ports cannot reach it in simulation.
+- The round-index wrap at 0xFFFFFFFF is tested in the stream bench (with the expected index
+  preloaded) and in the model, not at the top level.
+- The reference model accepts a record decoded with a stale weight table after a generation
+  change. The harness's own table check catches that case, but the model's scoreboard alone does
+  not.
+- The test plan's cover points are the named cases of the test lists. No covergroup measures
+  them, so only line and branch coverage is reported.
+- Mutant m09 is waived: the proof of its equivalence leaves the six partitions of the unreset
+  timestamp ages open.
+- At 1% noise 74% of windows fail on the boundary-edge store, as the specification expects for
+  a store of 1,024 entries. Those windows carry no correction.
