@@ -10,7 +10,7 @@ extern "C" {
 void sar_mon_open();
 void sar_mon_peel_start();
 void sar_mon_edge(int addr, int round, int kind);
-void sar_mon_commit(svBit failed, svBit top_open, int last_round);
+void sar_mon_commit(svBit failed, int cause, svBit top_open, int last_round);
 void sar_mon_carry(const svBitVecVal* mask);
 }
 
@@ -159,7 +159,7 @@ class LoopbackDut : public Dut {
       sar_mon_peel_start();
       for (int addr : out.correction) sar_mon_edge(addr, addr / sar::kEdgesPerRound, kind(addr));
     }
-    sar_mon_commit(rec.failed, top_open, w.rounds - 1);
+    sar_mon_commit(rec.failed, rec.cause, top_open, w.rounds - 1);
     if (!rec.failed && !w.in.final_window) {
       svBitVecVal mask[3] = {0, 0, 0};
       for (int c = 0; c < sar::kChecks; ++c) {

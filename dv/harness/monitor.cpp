@@ -15,6 +15,7 @@ void CorrMonitor::reset() {
   opens.clear();
   errors.clear();
   current_phase = 0;
+  abort_phase_ = -1;
   phase_since = g_cycle;
   peeling_ = false;
   group_ = CommitGroup();
@@ -57,7 +58,11 @@ void CorrMonitor::edge(int addr, int round, int kind) {
   group_.edges.push_back(addr);
 }
 
-void CorrMonitor::commit(bool failed, bool top_open, int last_round) {
+void CorrMonitor::abort(int phase) { abort_phase_ = phase; }
+
+void CorrMonitor::commit(bool failed, int cause, bool top_open, int last_round) {
+  if (failed && abort_phase_ >= 0) aborts.emplace_back(cause, abort_phase_);
+  abort_phase_ = -1;
   if (!peeling_) group_ = CommitGroup();
   group_.failed = failed;
   group_.top_open = top_open;
@@ -92,8 +97,12 @@ void sar_mon_edge(int addr, int round, int kind) {
   if (g_monitor) g_monitor->edge(addr, round, kind);
 }
 
-void sar_mon_commit(svBit failed, svBit top_open, int last_round) {
-  if (g_monitor) g_monitor->commit(failed, top_open, last_round);
+void sar_mon_abort(int phase) {
+  if (g_monitor) g_monitor->abort(phase);
+}
+
+void sar_mon_commit(svBit failed, int cause, svBit top_open, int last_round) {
+  if (g_monitor) g_monitor->commit(failed, cause, top_open, last_round);
 }
 
 void sar_mon_carry(const svBitVecVal* mask) {

@@ -26,7 +26,8 @@ class CorrMonitor {
   void phase(int value);
   void peel_start();
   void edge(int addr, int round, int kind);
-  void commit(bool failed, bool top_open, int last_round);
+  void abort(int phase);
+  void commit(bool failed, int cause, bool top_open, int last_round);
   void carry(const sar::Checks& mask);
 
   std::deque<CommitGroup> commits;
@@ -38,8 +39,10 @@ class CorrMonitor {
   uint64_t edges_seen = 0;
   uint64_t open_count = 0;
   uint64_t last_open = 0;
+  std::vector<std::pair<int, int>> aborts;  // cause and phase of each aborted window
 
  private:
+  int abort_phase_ = -1;
   bool peeling_ = false;
   CommitGroup group_;
 };

@@ -12,7 +12,8 @@ module sar_corr_mon
   import "DPI-C" function void sar_mon_phase(input int phase);
   import "DPI-C" function void sar_mon_peel_start();
   import "DPI-C" function void sar_mon_edge(input int addr, input int round, input int kind);
-  import "DPI-C" function void sar_mon_commit(input bit failed, input bit top_open,
+  import "DPI-C" function void sar_mon_abort(input int phase);
+  import "DPI-C" function void sar_mon_commit(input bit failed, input int cause, input bit top_open,
                                               input int last_round);
   import "DPI-C" function void sar_mon_carry(input bit [Checks-1:0] mask);
 
@@ -35,8 +36,9 @@ module sar_corr_mon
         sar_mon_edge(int'(edge_addr(corr.edge_ref)), int'(corr.edge_ref.round),
                      int'(corr.edge_ref.kind));
       end
+      if (ctrl.abort) sar_mon_abort(int'(ctrl.phase));
       if (ctrl.commit_req) begin
-        sar_mon_commit(ctrl.rec_failed, ctrl.top_open, int'(ctrl.last_round));
+        sar_mon_commit(ctrl.rec_failed, int'(ctrl.rec_cause), ctrl.top_open, int'(ctrl.last_round));
         in_window <= 1'b0;
       end
       if (carry.valid) sar_mon_carry(carry.mask);

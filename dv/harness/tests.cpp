@@ -470,16 +470,32 @@ void test_ram_random(Bench& b) {
 void test_budget_expiry(Bench& b) {
   b.traffic_from_params();
   double p = b.test.real("p", 0.01);
-  for (uint32_t budget : {60u, 120u, 400u, 1000u}) {
+  for (uint32_t budget : {32u, 60u, 120u, 400u, 1000u}) {
     b.write(kRegBudget, budget);
     b.source.push(beats(noise(b, rounds_for(4), p)));
     b.run(3000);
   }
   b.drain();
+
+  // budgets that run out while growth or peeling are in flight
+  for (uint32_t budget = 200; budget <= 1400; budget += 100) {
+    b.write(kRegBudget, budget);
+    b.source.push(beats(noise(b, rounds_for(2), b.test.real("p_sweep", 0.004))));
+    b.drain();
+  }
   b.write(kRegBudget, kBudgetReset);
   b.source.push(beats(noise(b, rounds_for(2), p)));
   b.drain();
   if (b.board.causes[sar::kBudget] == 0) b.fail("no window ran out of its budget");
+  std::set<int> phases;
+  for (const auto& [cause, phase] : b.monitor.aborts) {
+    if (cause == sar::kBudget) phases.insert(phase);
+  }
+  for (int phase : {1, 2, 3}) {
+    if (!phases.count(phase)) {
+      b.fail("no window ran out of its budget in phase " + std::to_string(phase));
+    }
+  }
   b.check_registers("after the budget failures");
 }
 
