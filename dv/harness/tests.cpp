@@ -307,6 +307,26 @@ void test_reset_mid_stream(Bench& b) {
   }
 }
 
+// reset while a window is seeding, growing or peeling, followed by a resync on the final flag
+void test_reset_in_phase(Bench& b) {
+  b.traffic_from_params();
+  double p = b.test.real("p", 0.003);
+  for (int target : {1, 2, 3, 2, 3}) {
+    b.source.push(beats(noise(b, rounds_for(4), p)));
+    b.run_until([&] { return b.monitor.current_phase == target; }, 400000,
+                "a window in phase " + std::to_string(target));
+    b.run(b.rng.below(4));
+    std::printf("note: reset in phase %d\n", b.monitor.current_phase);
+    b.source.clear();
+    b.source.push(stray_beat(40));
+    b.source.push(stray_beat(41, true));
+    b.source.push(beats(noise(b, rounds_for(2), p)));
+    b.reset(3);
+    b.drain();
+    b.check_registers("after a reset in phase " + std::to_string(target));
+  }
+}
+
 // sequence error while window 1 holds the carry of window 0, with window 1 in a given phase
 void test_seq_error_phases(Bench& b) {
   b.traffic_from_params();
@@ -819,6 +839,7 @@ Register final_flag("final_flag", test_final_flag);
 Register final_long("final_long", test_final_long);
 Register reset_mid_stream("reset_mid_stream", test_reset_mid_stream);
 Register seq_error_phases("seq_error_phases", test_seq_error_phases);
+Register reset_in_phase("reset_in_phase", test_reset_in_phase);
 Register run_restart("run_restart", test_run_restart);
 Register carry_on_error("carry_on_error", test_carry_on_error);
 Register overflow_before_ready("overflow_before_ready", test_overflow_before_ready);
