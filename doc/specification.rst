@@ -339,7 +339,9 @@ the real round count and final flag.
 Which failures a model can predict
 ----------------------------------
 
-The defect-store overflow depends only on the defects and is exact. The peel-stack overflow
+The defect-store overflow depends only on the defects and is exact. Because every defect is
+expanded as it is seeded, a window with more than 512 defects fills the boundary-edge store first,
+so its record reports cause edge store under the first-detected rule. The peel-stack overflow
 depends only on the partition and is exact for a window that has not failed otherwise. The
 boundary-edge store holds one entry per stored edge that is not grown and not yet dropped as
 internal, and one per pending vertex. A window for which, after step 2 of any growth step, the
