@@ -46,7 +46,7 @@ case named in their log, and make targets are runs outside the test list.
        to 4,400 cycles against 2,300.
      - high
      - Four search contexts, incident edge states in two cycles, rounds seeded while they arrive.
-     - make top-perf, 99.9th-percentile latency at 0.1% (1,173 cycles)
+     - make top-perf, 99.9th-percentile latency at 0.1% (1,158 cycles)
    * - 5
      - A correction made of one spacelike boundary edge flipped nothing and missed the observable.
      - medium

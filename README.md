@@ -52,12 +52,12 @@ are in `tools/README.rst`.
 |---|---|---|---|
 | windows at 0.1% with no lost round and no budget failure | 2,000 of 2,000 | 2,000 | `top-perf` |
 | windows at 0.3% with no lost round and no budget failure | 2,000 of 2,000 | 2,000 | `top-perf` |
-| 99.9th-percentile latency at 0.1%, last round beat to record beat | 1,173 cycles | 2,300 cycles | `top-perf` |
-| median latency at 0.1% | 565 cycles | none | `top-perf` |
+| 99.9th-percentile latency at 0.1%, last round beat to record beat | 1,158 cycles | 2,300 cycles | `top-perf` |
+| median latency at 0.1% | 570 cycles | none | `top-perf` |
 | windows at 1% matching the model or flagged failed | 2,000 of 2,000 | all | `top-perf` |
 | failed fraction at 1% (nearly all on the edge store) | 0.74 | reported | `top-perf` |
-| line coverage of the RTL by the top-level tests | 98.5% (2,531 of 2,569) | 90% | `coverage` |
-| branch coverage of the RTL by the top-level tests | 98.6% (1,360 of 1,379) | 90% | `coverage` |
+| line coverage of the RTL by the top-level tests | 98.5% (2,530 of 2,568) | 90% | `coverage` |
+| branch coverage of the RTL by the top-level tests | 98.6% (1,362 of 1,381) | 90% | `coverage` |
 | worst setup slack in synthesis, slow corner, 1,739 ps clock | +10.7 ps, no failing endpoint | 0 ps or more | `synth` |
 | layout estimate of synthesis at 1,739 ps | met with 3 ps to spare | met | `synth` |
 | cells and area | 228,981 cells, 48,027 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
