@@ -6,4 +6,5 @@
 -f rtl/sar_grow_chk.f
 -f rtl/sar_uf_chk.f
 dv/unit/grow/tb_grow_ref_pkg.sv
+dv/unit/grow/tb_grow_check_pkg.sv
 dv/unit/core/tb_core.sv

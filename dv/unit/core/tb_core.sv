@@ -1,27 +1,18 @@
 module tb_core;
   import sar_pkg::*;
   import tb_grow_ref_pkg::*;
+  import tb_grow_check_pkg::*;
 
   localparam longint unsigned MaxCycles = 6_000_000;
   localparam longint unsigned CyclesPerExtra = 40_000;
   localparam int unsigned PhaseCycles = 200_000;
-  localparam int unsigned AbortIdleCycles = 16;
-  localparam int unsigned ReportedMismatches = 8;
   localparam int unsigned TagCount = 1 << TagWidth;
   localparam int unsigned FindsInFlight = 32;
   localparam int unsigned QueriesInFlight = 4;
-  // a failure below this store count is reported as an error
-  localparam int unsigned FailFloor = 768;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint unsigned cycle = 0;
-
-  int unsigned windows = 0;
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-  longint unsigned total_grow_cycles = 0;
-  longint unsigned total_steps = 0;
 
   // fail_edge and grow_done as the sequencer would latch them
   bit fail_seen = 1'b0;
@@ -101,15 +92,6 @@ module tb_core;
     return count;
   endfunction
 
-  // stimulus helpers
-  function automatic coord_t coord_of(int v);
-    coord_t c;
-    c.round = round_t'(v / RoundChecks);
-    c.row   = 4'((v % RoundChecks) / 6);
-    c.slot  = 3'(v % 6);
-    return c;
-  endfunction
-
   function automatic int vertex_of(coord_t c);
     return RoundChecks * int'(c.round) + 6 * int'(c.row) + int'(c.slot);
   endfunction
@@ -125,28 +107,6 @@ module tb_core;
     return RoundEdges * int'(e.round) + k;
   endfunction
 
-  function automatic void random_defects(int rounds, int per_mille, ref int list[$]);
-    list.delete();
-    for (int v = 0; v < RoundChecks * rounds; v++) begin
-      if ($urandom_range(999) < per_mille) list.push_back(v);
-    end
-  endfunction
-
-  // defects of random edge errors, each edge flipped with probability per_100k / 100000
-  function automatic void sampled_defects(int rounds, bit top_open, int per_100k, ref int list[$]);
-    bit odd[VertexCount];
-    model.build(rounds, top_open);
-    list.delete();
-    for (int e = 0; e < EdgeCount; e++) begin
-      if (!model.present[e] || $urandom_range(99_999) >= per_100k) continue;
-      odd[model.end_a[e]] ^= 1'b1;
-      if (model.end_b[e] != Boundary) odd[model.end_b[e]] ^= 1'b1;
-    end
-    for (int v = 0; v < VertexCount; v++) begin
-      if (odd[v]) list.push_back(v);
-    end
-  endfunction
-
   function automatic weight_table_t pack_weights(int table_in[8]);
     weight_table_t packed_table;
     for (int k = 0; k < EdgeClasses; k++) begin
@@ -155,13 +115,27 @@ module tb_core;
     return packed_table;
   endfunction
 
+  // the window list, run through this bench's window task
+  class core_windows extends window_check;
+    function new(grow_ref model);
+      super.new(model);
+    endfunction
+
+    task run_window(string name, int list[$], bit top_open, int rounds, int table_in[8],
+                    int abort_at = -1, bit must_fail = 1'b0, int must_grow = -1);
+      tb_core.run_window(name, list, top_open, rounds, table_in, abort_at, must_fail, must_grow);
+    endtask
+  endclass
+
+  core_windows check = new(model);
+
   // result of the peel-side reads
   uf_rsp_t found[VertexCount];
   bit found_valid[VertexCount];
   vertex_t open_vertex[Contexts][TagCount];
   bit open_tag[Contexts][TagCount];
   int unsigned open_count[Contexts];
-  int unsigned read_errors;
+  int read_errors;
 
   bit seen_edge[EdgeCount];
   bit seen_grown[EdgeCount];
@@ -170,8 +144,7 @@ module tb_core;
   tag_t query_tags[$];
 
   function automatic void read_error(string text);
-    read_errors++;
-    if (read_errors <= ReportedMismatches) $display("  %s", text);
+    mismatch(read_errors, text);
   endfunction
 
   // root-table responses, taken in the cycle they arrive
@@ -330,17 +303,18 @@ module tb_core;
     for (int e = 0; e < EdgeCount; e++) begin
       if (!model.present[e]) continue;
       if (!seen_edge[e]) begin
-        mismatches++;
-        if (mismatches <= ReportedMismatches) $display("  edge %0d: never reported", e);
+        mismatch(mismatches, $sformatf("edge %0d: never reported", e));
       end else if (seen_grown[e] !== model.grown[e]) begin
-        mismatches++;
-        if (mismatches <= ReportedMismatches) begin
-          $display("  edge %0d (%0d to %0d): grown %b, expected %b", e, model.end_a[e],
-                   model.end_b[e], seen_grown[e], model.grown[e]);
-        end
+        mismatch(mismatches, $sformatf(
+                 "edge %0d (%0d to %0d): grown %b, expected %b",
+                 e,
+                 model.end_a[e],
+                 model.end_b[e],
+                 seen_grown[e],
+                 model.grown[e]
+                 ));
       end else if (seen_grown[e] && !seen_stored[e]) begin
-        mismatches++;
-        if (mismatches <= ReportedMismatches) $display("  edge %0d: grown but not stored", e);
+        mismatch(mismatches, $sformatf("edge %0d: grown but not stored", e));
       end
     end
     return mismatches;
@@ -348,67 +322,66 @@ module tb_core;
 
   function automatic int compare_partition(ref bit defect[VertexCount]);
     int mismatches;
-    int to_model[int];
-    int to_dut[int];
     int dut_root;
     int ref_root;
     uf_rec_t rec;
     mismatches = 0;
+    check.clear_pairs();
     for (int v = 0; v < VertexCount; v++) begin
       if (!found_valid[v]) begin
-        mismatches++;
-        if (mismatches <= ReportedMismatches) $display("  vertex %0d: no find response", v);
+        mismatch(mismatches, $sformatf("vertex %0d: no find response", v));
         continue;
       end
       if (found[v].self_a.clustered !== model.clustered[v] ||
           found[v].self_a.defect !== defect[v]) begin
-        mismatches++;
-        if (mismatches <= ReportedMismatches) begin
-          $display("  vertex %0d: clustered %b defect %b, expected %b %b", v,
-                   found[v].self_a.clustered, found[v].self_a.defect, model.clustered[v],
-                   defect[v]);
-        end
+        mismatch(mismatches, $sformatf(
+                 "vertex %0d: clustered %b defect %b, expected %b %b",
+                 v,
+                 found[v].self_a.clustered,
+                 found[v].self_a.defect,
+                 model.clustered[v],
+                 defect[v]
+                 ));
         continue;
       end
       dut_root = int'(found[v].root_a);
       rec = found[v].root_rec_a;
       if (!model.clustered[v]) begin
         if (dut_root != v || rec.size != size_t'(1) || rec.parity || rec.boundary) begin
-          mismatches++;
-          if (mismatches <= ReportedMismatches) begin
-            $display("  vertex %0d: unclustered, but root %0d size %0d parity %b boundary %b", v,
-                     dut_root, rec.size, rec.parity, rec.boundary);
-          end
+          mismatch(mismatches, $sformatf(
+                   "vertex %0d: unclustered, but root %0d size %0d parity %b boundary %b",
+                   v,
+                   dut_root,
+                   rec.size,
+                   rec.parity,
+                   rec.boundary
+                   ));
         end
         continue;
       end
       ref_root = model.root(v);
-      if (!to_model.exists(dut_root)) to_model[dut_root] = ref_root;
-      if (!to_dut.exists(ref_root)) to_dut[ref_root] = dut_root;
-      if (to_model[dut_root] != ref_root || to_dut[ref_root] != dut_root) begin
-        mismatches++;
-        if (mismatches <= ReportedMismatches) begin
-          $display("  vertex %0d: in the cluster of %0d, expected with %0d", v, dut_root, ref_root);
-        end
-        continue;
-      end
+      if (!check.same_cluster(v, dut_root, ref_root, mismatches)) continue;
       if (int'(rec.size) != model.size[ref_root] || rec.parity !== model.parity[ref_root] ||
           rec.boundary !== model.touches[ref_root] || rec.parent != vertex_t'(dut_root)) begin
-        mismatches++;
-        if (mismatches <= ReportedMismatches) begin
-          $display("  vertex %0d: root %0d size %0d parity %b boundary %b, expected %0d %b %b", v,
-                   dut_root, rec.size, rec.parity, rec.boundary, model.size[ref_root],
-                   model.parity[ref_root], model.touches[ref_root]);
-        end
+        mismatch(mismatches, $sformatf(
+                 "vertex %0d: root %0d size %0d parity %b boundary %b, expected %0d %b %b",
+                 v,
+                 dut_root,
+                 rec.size,
+                 rec.parity,
+                 rec.boundary,
+                 model.size[ref_root],
+                 model.parity[ref_root],
+                 model.touches[ref_root]
+                 ));
       end
     end
     return mismatches;
   endfunction
 
   // abort as the sequencer does it, then clear
-  task automatic abort_window(string name, output bit ok);
+  task automatic abort_window();
     int unsigned waited;
-    ok = 1'b1;
     ctrl.abort = 1'b1;
     defects.valid = 1'b0;
     @(negedge clk);
@@ -419,9 +392,14 @@ module tb_core;
       @(negedge clk);
       waited++;
       if (waited > AbortIdleCycles) begin
-        $error("%s: not idle %0d cycles after abort (seed %b grow %b uf %b graph %b)", name,
-               waited, ctrl.seed_idle, ctrl.grow_idle, ctrl.uf_idle, ctrl.graph_idle);
-        ok = 1'b0;
+        check.fail($sformatf(
+                   "not idle %0d cycles after abort (seed %b grow %b uf %b graph %b)",
+                   waited,
+                   ctrl.seed_idle,
+                   ctrl.grow_idle,
+                   ctrl.uf_idle,
+                   ctrl.graph_idle
+                   ));
         break;
       end
     end
@@ -477,9 +455,7 @@ module tb_core;
   // cycles instead
   task automatic run_window(string name, int list[$], bit top_open, int rounds, int table_in[8],
                             int abort_at = -1, bit must_fail = 1'b0, int must_grow = -1);
-    bit ok;
     bit timed_out;
-    bit idle_ok;
     bit defect[VertexCount];
     int unsigned assertions;
     int unsigned waited;
@@ -489,12 +465,9 @@ module tb_core;
     longint unsigned grow_start;
     string verdict;
 
-    windows++;
-    ok = 1'b1;
-    timed_out = 1'b0;
+    timed_out  = 1'b0;
     assertions = checker_failures();
-    model.build(rounds, top_open);
-    model.run(list, table_in);
+    check.open_window(name, list, top_open, rounds, table_in);
     foreach (list[d]) defect[list[d]] = 1'b1;
 
     // a final window's shape arrives before its first defect of round K - 1
@@ -562,39 +535,24 @@ module tb_core;
         waited++;
       end
       timed_out = waited >= PhaseCycles;
-      if (timed_out) $error("%s: growth did not end within %0d cycles", name, PhaseCycles);
+      if (timed_out) check.fail($sformatf("growth did not end within %0d cycles", PhaseCycles));
     end
     ctrl.extract_done = 1'b0;
 
     if (timed_out) begin
-      ok = 1'b0;
-      verdict = "timed out";
-      abort_window(name, idle_ok);
+      check.ok = 1'b0;
+      verdict  = "timed out";
+      abort_window();
     end else if (fail_seen || (abort_at >= 0 && !done_seen)) begin
       @(negedge clk);
-      abort_window(name, idle_ok);
-      ok = ok && idle_ok;
-      if (abort_at >= 0) begin
-        verdict = "aborted";
-      end else if (model.must_fail) begin
-        verdict = "store overflow, as required";
-      end else if (model.max_live >= FailFloor) begin
-        verdict = $sformatf("store overflow at a count of %0d", model.max_live);
-      end else begin
-        $error("%s: store overflow, but the count never exceeds %0d", name, model.max_live);
-        ok = 1'b0;
-        verdict = "unexpected overflow";
-      end
+      abort_window();
+      if (abort_at >= 0) verdict = "aborted";
+      else verdict = check.overflow_verdict();
     end else begin
       if (abort_at >= 0) begin
-        $error("%s: growth ended before the abort at %0d cycles", name, abort_at);
-        ok = 1'b0;
+        check.fail($sformatf("growth ended before the abort at %0d cycles", abort_at));
       end
-      if (model.must_fail) begin
-        $error("%s: the store count reaches %0d, but fail_edge was not raised", name,
-               model.max_live);
-        ok = 1'b0;
-      end
+      check.finished_growth(done_cycle - seed_start);
       wait_engine("idle after growth", fail_seen, timed_out, 2);
       @(negedge clk);
       ctrl.phase = PHASE_PEEL;
@@ -603,37 +561,25 @@ module tb_core;
       ctrl.peel_start = 1'b0;
       read_result(rounds);
       if (read_errors != 0) begin
-        $error("%s: %0d errors in the peel-side reads", name, read_errors);
-        ok = 1'b0;
+        check.fail($sformatf("%0d errors in the peel-side reads", read_errors));
       end
       mismatches = compare_grown();
       if (mismatches != 0) begin
-        $error("%s: %0d grown edges differ from the reference", name, mismatches);
-        ok = 1'b0;
+        check.fail($sformatf("%0d grown edges differ from the reference", mismatches));
       end
       mismatches = compare_partition(defect);
-      if (mismatches != 0) begin
-        $error("%s: %0d differences in the partition", name, mismatches);
-        ok = 1'b0;
-      end
+      if (mismatches != 0) check.fail($sformatf("%0d differences in the partition", mismatches));
       if (must_grow >= 0 && (!model.grown[must_grow] || !seen_grown[must_grow])) begin
-        $error("%s: edge %0d did not grow", name, must_grow);
-        ok = 1'b0;
+        check.fail($sformatf("edge %0d did not grow", must_grow));
       end
       wait_engine("idle after the reads", fail_seen, timed_out, 2);
-      if (fail_seen || timed_out) ok = 1'b0;
-      verdict = ok ? "matches" : "differs";
-      total_steps += model.steps;
-      total_grow_cycles += done_cycle - seed_start;
+      if (fail_seen || timed_out) check.ok = 1'b0;
+      verdict = check.ok ? "matches" : "differs";
       end_window();
     end
-    if (must_fail && !fail_seen) begin
-      $error("%s: fail_edge expected", name);
-      ok = 1'b0;
-    end
+    if (must_fail && !fail_seen) check.fail("fail_edge expected");
     if (checker_failures() != assertions) begin
-      $error("%s: %0d assertion failures", name, checker_failures() - assertions);
-      ok = 1'b0;
+      check.fail($sformatf("%0d assertion failures", checker_failures() - assertions));
     end
 
     if (done_seen) begin
@@ -645,32 +591,16 @@ module tb_core;
                list.size(), model.steps, model.max_live, grow_start - seed_start,
                cycle - grow_start, verdict);
     end
-    if (ok) passed++;
-    else failed++;
+    check.close_window();
   endtask
 
-  int flat[8] = '{8, 8, 8, 8, 8, 8, 8, 8};
-  int review[8] = '{4, 4, 4, 4, 6, 6, 6, 8};
-  int extremes[8] = '{0, 15, 3, 15, 0, 7, 15, 1};
-  int sizes[5] = '{1, 5, 14, 20, 26};
   int list[$];
   int table_random[8];
-  int a;
-  int b;
-  int c;
   int extra;
 
   initial begin
-    ctrl.phase = PHASE_IDLE;
-    ctrl.open = 1'b0;
-    ctrl.grow_start = 1'b0;
-    ctrl.peel_start = 1'b0;
-    ctrl.abort = 1'b0;
-    ctrl.clear = 1'b0;
+    idle_ctrl(ctrl);
     ctrl.commit_req = 1'b0;
-    ctrl.top_open = 1'b1;
-    ctrl.last_round = round_t'(WindowRounds - 1);
-    ctrl.extract_done = 1'b0;
     ctrl.fail_defect = 1'b0;
     csr.apply = 1'b0;
     csr.shadow_weights = WeightsReset;
@@ -695,68 +625,7 @@ module tb_core;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    list.delete();
-    run_window("empty", list, 1'b1, 26, flat);
-
-    // a and b spacelike neighbours, c two rounds above a
-    a = RoundChecks * 5 + 6 * 6 + 2;
-    b = RoundChecks * 5 + 6 * 7 + 2;
-    c = RoundChecks * 7 + 6 * 6 + 2;
-    list = '{a, b, c};
-    run_window("frozen edge revived", list, 1'b1, 26, review, -1, 1'b0, RoundEdges * 5 + 169 + 38);
-
-    // sampled errors at several rates, equal and random weights
-    for (int w = 0; w < 16; w++) begin
-      int rate;
-      bit top_open;
-      int rounds;
-      rate = (w % 4 == 0) ? 100 : (w % 4 == 1) ? 300 : (w % 4 == 2) ? 600 : 1000;
-      top_open = w % 3 != 2;
-      rounds = top_open ? 26 : 14 + $urandom_range(12);
-      sampled_defects(rounds, top_open, rate, list);
-      if (w < 8) begin
-        run_window($sformatf("errors %0d/100k flat", rate), list, top_open, rounds, flat);
-      end else begin
-        foreach (table_random[k]) table_random[k] = 1 + $urandom_range(14);
-        table_random[$urandom_range(6)] = 0;
-        table_random[$urandom_range(6)] = 15;
-        run_window($sformatf("errors %0d/100k weights", rate), list, top_open, rounds,
-                   table_random);
-      end
-    end
-
-    // defects placed independently
-    for (int w = 0; w < 3; w++) begin
-      int per_mille;
-      per_mille = (w == 0) ? 2 : (w == 1) ? 5 : 9;
-      random_defects(26, per_mille, list);
-      run_window($sformatf("defects %0d/1000", per_mille), list, 1'b1, 26, flat);
-    end
-
-    sampled_defects(26, 1'b1, 300, list);
-    run_window("weights 0 and 15", list, 1'b1, 26, extremes);
-
-    // final windows with a closed top
-    foreach (sizes[k]) begin
-      sampled_defects(sizes[k], 1'b0, 300, list);
-      run_window($sformatf("final, %0d rounds", sizes[k]), list, 1'b0, sizes[k], flat);
-    end
-
-    for (int w = 0; w < 6; w++) begin
-      sampled_defects(26, 1'b1, 100, list);
-      if (w < 3) run_window("timing 100/100k flat", list, 1'b1, 26, flat);
-      else run_window("timing 100/100k 4-6-6", list, 1'b1, 26, review);
-    end
-
-    // scattered defects overflow the store
-    random_defects(26, 110, list);
-    run_window("store overflow", list, 1'b1, 26, flat, -1, 1'b1);
-
-    // abort in mid-growth, then a window that must see a clean state
-    sampled_defects(26, 1'b1, 300, list);
-    run_window("abort in growth", list, 1'b1, 26, flat, 150);
-    sampled_defects(26, 1'b1, 300, list);
-    run_window("after abort", list, 1'b1, 26, flat);
+    check.run_windows();
 
     // more random windows on request
     if (!$value$plusargs("windows=%d", extra)) extra = 0;
@@ -767,9 +636,9 @@ module tb_core;
       rate = 50 + $urandom_range(1000);
       top_open = $urandom_range(2) != 0;
       rounds = top_open ? 26 : 1 + $urandom_range(25);
-      sampled_defects(rounds, top_open, rate, list);
+      check.sampled_defects(rounds, top_open, rate, list);
       if ($urandom_range(1) == 0) begin
-        run_window($sformatf("random %0d/100k flat", rate), list, top_open, rounds, flat);
+        run_window($sformatf("random %0d/100k flat", rate), list, top_open, rounds, WeightsFlat);
       end else begin
         foreach (table_random[k]) table_random[k] = $urandom_range(15);
         run_window($sformatf("random %0d/100k weights", rate), list, top_open, rounds,
@@ -777,9 +646,9 @@ module tb_core;
       end
     end
 
-    $display("tb_core: %0d windows, %0d passed, %0d failed; %0d steps in %0d cycles", windows,
-             passed, failed, total_steps, total_grow_cycles);
-    if (failed != 0 || windows == 0) begin
+    $display("tb_core: %0d windows, %0d passed, %0d failed; %0d steps in %0d cycles", check.windows,
+             check.passed, check.failed, check.total_steps, check.total_grow_cycles);
+    if (check.failed != 0 || check.windows == 0) begin
       $error("tb_core: FAIL");
     end else begin
       $display("tb_core: PASS");

@@ -1,0 +1,248 @@
+package tb_grow_check_pkg;
+  import sar_pkg::*;
+  import tb_grow_ref_pkg::*;
+
+  localparam int unsigned AbortIdleCycles = 16;
+  localparam int unsigned ReportedMismatches = 8;
+  // a failure below this store count is reported as an error
+  localparam int unsigned FailFloor = 768;
+
+  // weight tables
+  localparam int WeightsFlat[8] = '{8, 8, 8, 8, 8, 8, 8, 8};
+  localparam int WeightsReview[8] = '{4, 4, 4, 4, 6, 6, 6, 8};
+  localparam int WeightsExtreme[8] = '{0, 15, 3, 15, 0, 7, 15, 1};
+
+  // groups of the window list
+  typedef enum {
+    GROUP_EMPTY,
+    GROUP_REVIEW,
+    GROUP_ERRORS,
+    GROUP_DEFECTS,
+    GROUP_EXTREME,
+    GROUP_FINAL,
+    GROUP_TIMING,
+    GROUP_OVERFLOW,
+    GROUP_ABORT
+  } group_e;
+
+  function automatic coord_t coord_of(int v);
+    coord_t c;
+    c.round = round_t'(v / RoundChecks);
+    c.row   = 4'((v % RoundChecks) / 6);
+    c.slot  = 3'(v % 6);
+    return c;
+  endfunction
+
+  // counts one mismatch and prints the first few
+  function automatic void mismatch(ref int count, input string text);
+    count++;
+    if (count <= ReportedMismatches) $display("  %s", text);
+  endfunction
+
+  // control lines as the sequencer and ingest leave them between windows
+  function automatic void idle_ctrl(virtual sar_ctrl_if ctrl);
+    ctrl.phase = PHASE_IDLE;
+    ctrl.open = 1'b0;
+    ctrl.grow_start = 1'b0;
+    ctrl.peel_start = 1'b0;
+    ctrl.abort = 1'b0;
+    ctrl.clear = 1'b0;
+    ctrl.top_open = 1'b1;
+    ctrl.last_round = round_t'(WindowRounds - 1);
+    ctrl.extract_done = 1'b0;
+  endfunction
+
+  // The window list and its verdicts. A bench extends this class with its own run_window, which
+  // drives one window and reads the result of the design.
+  virtual class window_check;
+    grow_ref model;
+
+    int unsigned windows;
+    int unsigned passed;
+    int unsigned failed;
+    longint unsigned total_steps;
+    longint unsigned total_grow_cycles;
+
+    // window under test
+    string name;
+    bit ok;
+
+    // cluster roots of the design and the reference, paired one to one
+    int to_model[int];
+    int to_dut[int];
+
+    function new(grow_ref model);
+      this.model = model;
+    endfunction
+
+    pure virtual task run_window(string name, int list[$], bit top_open, int rounds,
+                                 int table_in[8], int abort_at = -1, bit must_fail = 1'b0,
+                                 int must_grow = -1);
+
+    // Called before the defects of each window are drawn. Numbers drawn here shift the draws of
+    // every later window, so the benches see different windows for the same seed.
+    virtual function void pace(group_e group);
+    endfunction
+
+    // stimulus
+    function void random_defects(int rounds, int per_mille, ref int list[$]);
+      list.delete();
+      for (int v = 0; v < RoundChecks * rounds; v++) begin
+        if ($urandom_range(999) < per_mille) list.push_back(v);
+      end
+    endfunction
+
+    // defects of random edge errors, each edge flipped with probability per_100k / 100000
+    function void sampled_defects(int rounds, bit top_open, int per_100k, ref int list[$]);
+      bit odd[VertexCount];
+      model.build(rounds, top_open);
+      list.delete();
+      for (int e = 0; e < EdgeCount; e++) begin
+        if (!model.present[e] || $urandom_range(99_999) >= per_100k) continue;
+        odd[model.end_a[e]] ^= 1'b1;
+        if (model.end_b[e] != Boundary) odd[model.end_b[e]] ^= 1'b1;
+      end
+      for (int v = 0; v < VertexCount; v++) begin
+        if (odd[v]) list.push_back(v);
+      end
+    endfunction
+
+    // verdicts
+    function void open_window(string name, int list[$], bit top_open, int rounds, int table_in[8]);
+      windows++;
+      this.name = name;
+      ok = 1'b1;
+      model.build(rounds, top_open);
+      model.run(list, table_in);
+    endfunction
+
+    function void fail(string text);
+      $error("%s: %s", name, text);
+      ok = 1'b0;
+    endfunction
+
+    // a window that raised fail_edge
+    function string overflow_verdict();
+      if (model.must_fail) return "store overflow, as required";
+      if (model.max_live >= FailFloor) begin
+        return $sformatf("store overflow at a count of %0d", model.max_live);
+      end
+      fail($sformatf("store overflow, but the count never exceeds %0d", model.max_live));
+      return "unexpected overflow";
+    endfunction
+
+    // a window that grew to the end
+    function void finished_growth(longint unsigned cycles);
+      string text;
+      text = $sformatf("the store count reaches %0d, but fail_edge was not raised", model.max_live);
+      if (model.must_fail) fail(text);
+      total_steps += model.steps;
+      total_grow_cycles += cycles;
+    endfunction
+
+    function void close_window();
+      if (ok) passed++;
+      else failed++;
+    endfunction
+
+    function void clear_pairs();
+      to_model.delete();
+      to_dut.delete();
+    endfunction
+
+    // a vertex whose root breaks the pairing counts as a mismatch
+    function bit same_cluster(int vertex, int dut_root, int ref_root, ref int mismatches);
+      if (!to_model.exists(dut_root)) to_model[dut_root] = ref_root;
+      if (!to_dut.exists(ref_root)) to_dut[ref_root] = dut_root;
+      if (to_model[dut_root] == ref_root && to_dut[ref_root] == dut_root) return 1'b1;
+      mismatch(mismatches, $sformatf(
+               "vertex %0d: in the cluster of %0d, expected with %0d", vertex, dut_root, ref_root));
+      return 1'b0;
+    endfunction
+
+    // window list
+    task run_windows();
+      int sizes[5] = '{1, 5, 14, 20, 26};
+      int list[$];
+      int table_random[8];
+      int a;
+      int b;
+      int c;
+
+      pace(GROUP_EMPTY);
+      list.delete();
+      run_window("empty", list, 1'b1, 26, WeightsFlat);
+
+      // a and b spacelike neighbours, c two rounds above a
+      a = RoundChecks * 5 + 6 * 6 + 2;
+      b = RoundChecks * 5 + 6 * 7 + 2;
+      c = RoundChecks * 7 + 6 * 6 + 2;
+      list = '{a, b, c};
+      pace(GROUP_REVIEW);
+      run_window("frozen edge revived", list, 1'b1, 26, WeightsReview, -1, 1'b0,
+                 RoundEdges * 5 + 169 + 38);
+
+      // sampled errors at several rates, equal and random weights
+      for (int w = 0; w < 16; w++) begin
+        int rate;
+        bit top_open;
+        int rounds;
+        rate = (w % 4 == 0) ? 100 : (w % 4 == 1) ? 300 : (w % 4 == 2) ? 600 : 1000;
+        top_open = w % 3 != 2;
+        rounds = top_open ? 26 : 14 + $urandom_range(12);
+        pace(GROUP_ERRORS);
+        sampled_defects(rounds, top_open, rate, list);
+        if (w < 8) begin
+          run_window($sformatf("errors %0d/100k flat", rate), list, top_open, rounds, WeightsFlat);
+        end else begin
+          foreach (table_random[k]) table_random[k] = 1 + $urandom_range(14);
+          table_random[$urandom_range(6)] = 0;
+          table_random[$urandom_range(6)] = 15;
+          run_window($sformatf("errors %0d/100k weights", rate), list, top_open, rounds,
+                     table_random);
+        end
+      end
+
+      // defects placed independently
+      for (int w = 0; w < 3; w++) begin
+        int per_mille;
+        per_mille = (w == 0) ? 2 : (w == 1) ? 5 : 9;
+        pace(GROUP_DEFECTS);
+        random_defects(26, per_mille, list);
+        run_window($sformatf("defects %0d/1000", per_mille), list, 1'b1, 26, WeightsFlat);
+      end
+
+      pace(GROUP_EXTREME);
+      sampled_defects(26, 1'b1, 300, list);
+      run_window("weights 0 and 15", list, 1'b1, 26, WeightsExtreme);
+
+      // final windows with a closed top
+      foreach (sizes[k]) begin
+        pace(GROUP_FINAL);
+        sampled_defects(sizes[k], 1'b0, 300, list);
+        run_window($sformatf("final, %0d rounds", sizes[k]), list, 1'b0, sizes[k], WeightsFlat);
+      end
+
+      for (int w = 0; w < 6; w++) begin
+        pace(GROUP_TIMING);
+        sampled_defects(26, 1'b1, 100, list);
+        if (w < 3) run_window("timing 100/100k flat", list, 1'b1, 26, WeightsFlat);
+        else run_window("timing 100/100k 4-6-6", list, 1'b1, 26, WeightsReview);
+      end
+
+      // scattered defects overflow the store
+      pace(GROUP_OVERFLOW);
+      random_defects(26, 110, list);
+      run_window("store overflow", list, 1'b1, 26, WeightsFlat, -1, 1'b1);
+
+      // abort in mid-growth, then a window that must see a clean state
+      pace(GROUP_ABORT);
+      sampled_defects(26, 1'b1, 300, list);
+      run_window("abort in growth", list, 1'b1, 26, WeightsFlat, 150);
+      pace(GROUP_ABORT);
+      sampled_defects(26, 1'b1, 300, list);
+      run_window("after abort", list, 1'b1, 26, WeightsFlat);
+    endtask
+  endclass
+
+endpackage
