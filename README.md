@@ -43,7 +43,7 @@ the design review.
 `make ci` runs every check that CI runs: lint, unit and top-level tests, elaboration, coverage,
 formal proofs and mutants. `make lint test elab` is the shorter loop. `make top-perf` runs the
 2,000-window performance runs (about 25 minutes), `make synth` synthesizes the full design, and
-`make pnr` runs the layout flow (release only). Which tool runs each step, and their versions,
+`make pnr` runs the layout flow at both corners (about 25 minutes, release only). Which tool runs each step, and their versions,
 are in `tools/README.rst`.
 
 ## Measured results
@@ -61,19 +61,21 @@ are in `tools/README.rst`.
 | worst setup slack in synthesis, slow corner, 1,739 ps clock | +10.7 ps, no failing endpoint | 0 ps or more | `synth` |
 | layout estimate of synthesis at 1,739 ps | met with 3 ps to spare | met | `synth` |
 | cells and area | 228,981 cells, 48,027 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
+| layout, slow corner (WC): worst setup slack after routing | +113.7 ps | 0 ps or more | `pnr` |
+| layout, fast corner (BC): worst hold slack after routing | +15.1 ps | 0 ps or more | `pnr` |
+| layout: router DRC violations, antenna violations | 0, 0 | 0 | `pnr` |
+| layout: die area, utilization | 126,043 um2, 42% | none | `pnr` |
 
 ## Known issues
 
 Each line is a check that fails or was not run, a missed target, a feature not yet built, or a
 weakness found by reasoning.
 
-- Layout was run only to the floorplan (`make pnr` with `PNR_STAGE=floorplan`). Placement, clock
-  tree, routing, router DRC and the setup and hold slack at the slow and fast corners are not
-  measured, so the design is not released.
 - The routed and synthesized netlists have not been proved equal to the RTL, and the synthesized
   netlist has not been simulated from unknown values. Both are release steps that were not run.
-- The timing margin is thin: +10.7 ps in synthesis and 3 ps in the layout estimate, on a root-table
-  buffer path. Synthesis results moved by tens of picoseconds from run to run during closure.
+- The timing margin in synthesis is thin (+10.7 ps, and 3 ps in the layout estimate, on a
+  root-table buffer path); the routed design has +113.7 ps. Synthesis results moved by tens of
+  picoseconds from run to run during closure.
 - The root-table proofs are bounded (depth 14 for the partition checks, 27 and 28 for progress and
   control) at 8 vertices, 2 lanes and a 4-entry forwarding buffer, and the partition checks start
   from zeroed flops. The unite bound of 18 cycles holds only within that depth, and peel-phase
