@@ -80,8 +80,8 @@ module sar_grow
   logic seed_valid_q;
   coord_t seed_vertex_q;
   vertex_t seed_dense_q;
-  logic seed_uf_todo_q;
-  logic seed_query_todo_q;
+  logic seed_uf_pending_q;
+  logic seed_query_pending_q;
   logic [LaneWidth-1:0] seed_lane_q;
   logic [SeedCountWidth-1:0] seed_wait_q;
   logic [Lanes-1:0] seed_on_lane;
@@ -158,7 +158,7 @@ module sar_grow
 
     // a seed borrows the root-table lane while the lane itself is quiet
     assign seed_room[i] = !seed_open_q[i][seed_next_q[i]];
-    assign seed_on_lane[i] = seed_uf_todo_q && seed_lane_q == LaneWidth'(i) &&
+    assign seed_on_lane[i] = seed_uf_pending_q && seed_lane_q == LaneWidth'(i) &&
         !lane_uf_valid[i] && seed_room[i] && !drop;
     assign uf.req_valid[i] = lane_uf_valid[i] || seed_on_lane[i];
     assign uf.req_op[i] = lane_uf_valid[i] ? lane_uf_op[i] : UF_SEED;
@@ -222,22 +222,22 @@ module sar_grow
       query_hold_q <= 1'b0;
       query_hold_lane_q <= '0;
     end else begin
-      query_hold_q <= vtx.req_valid && !vtx.req_ready && !seed_query_todo_q;
+      query_hold_q <= vtx.req_valid && !vtx.req_ready && !seed_query_pending_q;
       query_hold_lane_q <= query_lane;
     end
   end
 
-  assign query_any = seed_query_todo_q || lane_query_valid != '0;
+  assign query_any = seed_query_pending_q || lane_query_valid != '0;
   assign vtx.req_valid = query_any && query_room && !drop;
-  assign vtx.req_vertex = seed_query_todo_q ? seed_vertex_q : lane_query_vertex[query_lane];
+  assign vtx.req_vertex = seed_query_pending_q ? seed_vertex_q : lane_query_vertex[query_lane];
   assign vtx.req_expand = 1'b1;
   assign vtx.req_tag = query_tag_q;
   assign query_fire = vtx.req_valid && vtx.req_ready;
-  assign seed_query_fire = query_fire && seed_query_todo_q;
+  assign seed_query_fire = query_fire && seed_query_pending_q;
 
   always_comb begin
     for (int i = 0; i < Lanes; i++) begin
-      lane_query_ready[i] = vtx.req_ready && query_room && !drop && !seed_query_todo_q &&
+      lane_query_ready[i] = vtx.req_ready && query_room && !drop && !seed_query_pending_q &&
           query_lane == LaneWidth'(i);
     end
   end
@@ -260,26 +260,26 @@ module sar_grow
       seed_valid_q <= 1'b0;
       seed_vertex_q <= '0;
       seed_dense_q <= '0;
-      seed_uf_todo_q <= 1'b0;
-      seed_query_todo_q <= 1'b0;
+      seed_uf_pending_q <= 1'b0;
+      seed_query_pending_q <= 1'b0;
       seed_lane_q <= '0;
     end else begin
       if (defect_take) begin
         seed_valid_q <= 1'b1;
         seed_vertex_q <= defects.vertex;
         seed_dense_q <= vertex_index(defects.vertex);
-        seed_uf_todo_q <= 1'b1;
-        seed_query_todo_q <= 1'b1;
+        seed_uf_pending_q <= 1'b1;
+        seed_query_pending_q <= 1'b1;
       end else begin
         if (seed_uf_fire) begin
-          seed_uf_todo_q <= 1'b0;
+          seed_uf_pending_q <= 1'b0;
           seed_lane_q <= seed_lane_q + 1'b1;
         end
         if (seed_query_fire) begin
-          seed_query_todo_q <= 1'b0;
+          seed_query_pending_q <= 1'b0;
         end
-        seed_valid_q <= (seed_uf_todo_q && !seed_uf_fire) ||
-            (seed_query_todo_q && !seed_query_fire);
+        seed_valid_q <= (seed_uf_pending_q && !seed_uf_fire) ||
+            (seed_query_pending_q && !seed_query_fire);
       end
     end
   end

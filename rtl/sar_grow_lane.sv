@@ -67,14 +67,14 @@ module sar_grow_lane
   typedef struct packed {
     logic busy;
     logic armed;
-    logic todo_a;
+    logic pending_a;
     logic wait_a;
-    logic todo_b;
+    logic pending_b;
     logic wait_b;
-    logic todo_unfreeze;
+    logic pending_unfreeze;
     logic wait_unfreeze;
-    logic todo_write;
-    logic todo_query;
+    logic pending_write;
+    logic pending_query;
     logic decided;
     action_e action;
     list_t target;
@@ -241,7 +241,7 @@ module sar_grow_lane
   // root-table requests, lowest job first, endpoint a before b; a request that waits is held
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
-      uf_want[j] = job_q[j].todo_a || job_q[j].todo_b;
+      uf_want[j] = job_q[j].pending_a || job_q[j].pending_b;
     end
     uf_job = '0;
     for (int j = JOBS - 1; j >= 0; j--) begin
@@ -249,7 +249,7 @@ module sar_grow_lane
         uf_job = job_index_t'(j);
       end
     end
-    uf_which = !job_q[uf_job].todo_a;
+    uf_which = !job_q[uf_job].pending_a;
     if (uf_hold_q) begin
       uf_job   = uf_hold_job_q;
       uf_which = uf_hold_which_q;
@@ -304,7 +304,7 @@ module sar_grow_lane
   // edge-state requests: unfreeze before write
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
-      edge_want[j] = job_q[j].todo_unfreeze || job_q[j].todo_write;
+      edge_want[j] = job_q[j].pending_unfreeze || job_q[j].pending_write;
     end
     edge_job = '0;
     for (int j = JOBS - 1; j >= 0; j--) begin
@@ -312,7 +312,7 @@ module sar_grow_lane
         edge_job = job_index_t'(j);
       end
     end
-    edge_is_write = !job_q[edge_job].todo_unfreeze;
+    edge_is_write = !job_q[edge_job].pending_unfreeze;
     if (edge_hold_q) begin
       edge_job = edge_hold_job_q;
       edge_is_write = edge_hold_write_q;
@@ -354,7 +354,7 @@ module sar_grow_lane
   always_comb begin
     query_job = '0;
     for (int j = JOBS - 1; j >= 0; j--) begin
-      if (job_q[j].todo_query) begin
+      if (job_q[j].pending_query) begin
         query_job = job_index_t'(j);
       end
     end
@@ -388,7 +388,7 @@ module sar_grow_lane
   always_comb begin
     query_valid = 1'b0;
     for (int j = 0; j < JOBS; j++) begin
-      query_valid = query_valid || job_q[j].todo_query;
+      query_valid = query_valid || job_q[j].pending_query;
     end
     query_valid = query_valid && !drop;
   end
@@ -399,10 +399,10 @@ module sar_grow_lane
   // decisions
   always_comb begin
     for (int j = 0; j < JOBS; j++) begin
-      job_decide[j] = job_q[j].armed && !job_q[j].decided && !job_q[j].todo_a &&
-          !job_q[j].wait_a && !job_q[j].todo_b && !job_q[j].wait_b &&
-          !job_q[j].todo_unfreeze && !job_q[j].wait_unfreeze;
-      job_done[j] = job_q[j].decided && !job_q[j].todo_write && !job_q[j].todo_query;
+      job_decide[j] = job_q[j].armed && !job_q[j].decided && !job_q[j].pending_a &&
+          !job_q[j].wait_a && !job_q[j].pending_b && !job_q[j].wait_b &&
+          !job_q[j].pending_unfreeze && !job_q[j].wait_unfreeze;
+      job_done[j] = job_q[j].decided && !job_q[j].pending_write && !job_q[j].pending_query;
     end
   end
 
@@ -526,17 +526,17 @@ module sar_grow_lane
           job_q[j].newly_a <= 1'b0;
           job_q[j].newly_b <= 1'b0;
           job_q[j].reused <= 1'b0;
-          job_q[j].todo_a <= 1'b1;
-          job_q[j].todo_b <= mode == MODE_SORT && !arm_boundary;
-          job_q[j].todo_unfreeze <= mode == MODE_SORT && arm_list == list_t'(ListFrozen);
+          job_q[j].pending_a <= 1'b1;
+          job_q[j].pending_b <= mode == MODE_SORT && !arm_boundary;
+          job_q[j].pending_unfreeze <= mode == MODE_SORT && arm_list == list_t'(ListFrozen);
         end
 
         if (uf_fire && uf_job == job_index_t'(j)) begin
           if (uf_which) begin
-            job_q[j].todo_b <= 1'b0;
+            job_q[j].pending_b <= 1'b0;
             job_q[j].wait_b <= 1'b1;
           end else begin
-            job_q[j].todo_a <= 1'b0;
+            job_q[j].pending_a <= 1'b0;
             job_q[j].wait_a <= 1'b1;
           end
         end
@@ -559,9 +559,9 @@ module sar_grow_lane
 
         if (edge_fire && edge_job == job_index_t'(j)) begin
           if (edge_is_write) begin
-            job_q[j].todo_write <= 1'b0;
+            job_q[j].pending_write <= 1'b0;
           end else begin
-            job_q[j].todo_unfreeze <= 1'b0;
+            job_q[j].pending_unfreeze <= 1'b0;
             job_q[j].wait_unfreeze <= 1'b1;
           end
         end
@@ -573,7 +573,7 @@ module sar_grow_lane
         end
 
         if (query_fire && query_job == job_index_t'(j)) begin
-          job_q[j].todo_query <= 1'b0;
+          job_q[j].pending_query <= 1'b0;
         end
 
         if (job_decide[j]) begin
@@ -583,7 +583,7 @@ module sar_grow_lane
           unique case (mode)
             MODE_EXPAND: begin
               if (job_q[j].active_a) begin
-                job_q[j].todo_query <= 1'b1;
+                job_q[j].pending_query <= 1'b1;
               end else begin
                 job_q[j].action <= ACT_RELINK;
               end
@@ -599,12 +599,12 @@ module sar_grow_lane
               end else begin
                 job_q[j].action <= ACT_RELINK;
                 job_q[j].target <= list_t'(ListFrozen);
-                job_q[j].todo_write <= 1'b1;
+                job_q[j].pending_write <= 1'b1;
               end
             end
             default: begin
               job_q[j].action <= ACT_GROWN;
-              job_q[j].todo_write <= 1'b1;
+              job_q[j].pending_write <= 1'b1;
             end
           endcase
         end

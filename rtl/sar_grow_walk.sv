@@ -79,7 +79,7 @@ module sar_grow_walk
   logic [Lists-1:0] push_side_q;
   entry_t walk_head_q[Lists][SubLists];
   logic [Lists-1:0][SubLists-1:0] walk_valid_q;
-  list_mask_t walk_todo_q;
+  list_mask_t walk_pending_q;
   list_mask_t list_filled;
 
   // walker
@@ -132,13 +132,13 @@ module sar_grow_walk
   always_comb begin
     walk_next_list = '0;
     for (int l = Lists - 1; l >= 0; l--) begin
-      if (walk_todo_q[l]) begin
+      if (walk_pending_q[l]) begin
         walk_next_list = list_t'(l);
       end
     end
   end
 
-  assign walk_load = walk_done && walk_todo_q != '0 && !drop;
+  assign walk_load = walk_done && walk_pending_q != '0 && !drop;
 
   always_comb begin
     for (int s = 0; s < SubLists; s++) begin
@@ -151,7 +151,7 @@ module sar_grow_walk
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || drop) begin
-      walk_todo_q <= '0;
+      walk_pending_q <= '0;
       walk_list_q <= '0;
       walk_live_q <= '0;
       walk_wait_q <= '0;
@@ -161,9 +161,9 @@ module sar_grow_walk
       end
     end else begin
       if (take) begin
-        walk_todo_q <= take_lists & list_filled;
+        walk_pending_q <= take_lists & list_filled;
       end else if (walk_load) begin
-        walk_todo_q[walk_next_list] <= 1'b0;
+        walk_pending_q[walk_next_list] <= 1'b0;
       end
 
       if (walk_load) begin
@@ -377,7 +377,7 @@ module sar_grow_walk
 
   assign bucket_filled = list_filled[Buckets-1:0];
 
-  assign busy = walk_todo_q != '0 || !walk_done || read_valid_q || word_valid_q || arm_valid ||
+  assign busy = walk_pending_q != '0 || !walk_done || read_valid_q || word_valid_q || arm_valid ||
       link_valid_q;
 
 endmodule
