@@ -94,16 +94,28 @@ The testbench reports every WEIGHTS write with ``on_weights_written``, passing t
 after the byte strobes, and every accepted beat with ``on_beat``, both in cycle order. A write and
 a beat of the same cycle can be reported in either order. The model cannot see when a window
 opens, so it cannot tell which pending table an opening copied. It keeps every table that can be
-in force, each with the carry that its decodes produced, and narrows the set with two facts:
+in force, each with the carry that its decodes produced, and narrows the set with these facts:
 
-* A window opens after its first round has been accepted, so every table written before the beat
-  ahead of that round has been taken by the time it opens.
-* A new generation takes a table written after the one in force.
+* A window opens after its first round has been accepted and, except for the first window of a
+  run, after the window before it has ended, which is no earlier than that window's last round.
+  Every table written before the beat ahead of the later of these rounds has been taken by the
+  time the window opens.
+* Two writes never share a cycle, so of the tables reported before a beat, all but the last were
+  written in an earlier cycle.
+* A new generation takes a table written after the one in force, never that table or an earlier
+  one. An unchanged generation decodes with exactly the table in force.
 
-A record is decoded with each table that remains and is accepted when one of them explains it,
-and the tables that do not are dropped. A generation that moves by more than one between two
-records is refused, as is a new generation with no table written since the last one, and an
-unchanged generation for a window whose first round followed a write that no opening has taken.
+A record is decoded with each table that remains and is accepted when one of them explains it, and
+the tables that do not are dropped. Of several writes before an opening the last one is taken, and
+the earlier ones remain candidates only while the opening can lie between them.
+
+A generation that moves by more than one between two records is refused, as is a new generation
+with no table written since the last one, and an unchanged generation for a window that cannot
+have opened before a write that no opening has taken. A record that only a table outside the
+candidates explains, such as a new generation decoded with the table in force before it, is
+refused with a message that names the generation and that table. The model then continues with
+every candidate table and the carry of the refused decode, so that later windows are judged from
+the design's own carry.
 
 Readings
 --------

@@ -636,7 +636,8 @@ void StreamModel::take_round(const Beat& beat, int settled) {
   p.rounds = rounds;
   uint64_t offset = kHalfRounds * window - history_base_;
   p.events.assign(history_.begin() + offset, history_.begin() + offset + rounds);
-  p.settled = history_settled_[offset];
+  // a later window opens only once the one before has ended, which is after that one's last round
+  p.settled = history_settled_[offset + (window == 0 ? 0 : kHalfRounds - 1)];
   pending_.push_back(p);
   next_window_ = window + 1;
 
@@ -661,14 +662,17 @@ void StreamModel::close_run() {
   p.closing = true;
   p.first_round = uint32_t(first);
   p.rounds = int(last - first + 1);
-  p.settled = history_settled_.empty() ? 0 : history_settled_[first - history_base_];
+  uint64_t opened = first + (next_window_ == 0 ? 0 : kHalfRounds - 1);
+  p.settled = opened < position_ ? history_settled_[opened - history_base_] : 0;
   pending_.push_back(p);
   history_.clear();
   history_settled_.clear();
 }
 
+// Two writes never share a cycle, so of the tables reported before this beat all but the last
+// were written in an earlier cycle and are taken by any opening from this beat on.
 void StreamModel::on_beat(const Beat& beat) {
-  int settled = beat_settled_;
+  int settled = std::max(beat_settled_, int(tables_.size()) - 1);
   beat_settled_ = int(tables_.size());
   switch (mode_) {
     case kResync:
@@ -746,14 +750,27 @@ std::string judge(const Record& dut, const WindowOut& out) {
   return "";
 }
 
+// "weight table 3 (0x12345678)" or "weight tables 0 (0x88888888) and 3 (0x12345678)"
+std::string table_names(const std::vector<int>& indices, const std::vector<Weights>& tables) {
+  std::string text = indices.size() == 1 ? "weight table " : "weight tables ";
+  for (size_t i = 0; i < indices.size(); ++i) {
+    uint32_t value = 0;
+    for (int c = 0; c < kClasses; ++c) value |= uint32_t(tables[indices[i]][c] & 15) << (4 * c);
+    char item[32];
+    std::snprintf(item, sizeof item, "%d (0x%08x)", indices[i], value);
+    if (i > 0) text += i + 1 == indices.size() ? " and " : ", ";
+    text += item;
+  }
+  return text;
+}
+
 }  // namespace
 
 // The model cannot see when a window opens, so it cannot tell which pending table an opening
 // copied. Every table that can be in force is kept as a hypothesis with its own carry, and a
-// record is accepted when one of them explains it. The opening lies between the acceptance of the
-// window's first round and the record, so every table written before the beat ahead of the first
-// round has been taken by then, and a new generation takes a table written after the one a
-// hypothesis holds.
+// record is accepted when one of them explains it. A new generation takes a table written after
+// the one its hypothesis holds, never that table or an earlier one, and an unchanged generation
+// decodes with exactly the table held.
 std::string StreamModel::check_record(const Record& dut, bool tlast) {
   if (pending_.empty()) return fail("no record is expected, seen " + dut.str());
   Pending p = pending_.front();
@@ -794,80 +811,112 @@ std::string StreamModel::check_record(const Record& dut, bool tlast) {
 
   // tables that can be in force
   int oldest = std::max(0, p.settled - 1);
+  auto add = [](std::vector<Hypothesis>& list, int table, const Checks& carry) {
+    for (const auto& h : list)
+      if (h.table == table && h.carry == carry) return;
+    list.push_back(Hypothesis{table, carry});
+  };
+  auto allowed = [&](const Hypothesis& h, int table) {
+    return same_generation ? table == h.table && table >= oldest : table > h.table && table >= oldest;
+  };
   std::vector<Hypothesis> trials;
-  for (const auto& h : hypotheses_) {
-    if (same_generation) {
-      if (h.table >= oldest) trials.push_back(h);
-      continue;
-    }
-    for (int j = std::max(h.table + 1, oldest); j < int(tables_.size()); ++j) {
-      bool seen = false;
-      for (const auto& t : trials) seen = seen || (t.table == j && t.carry == h.carry);
-      if (!seen) trials.push_back(Hypothesis{j, h.carry});
-    }
-  }
+  for (const auto& h : hypotheses_)
+    for (int j = 0; j < int(tables_.size()); ++j)
+      if (allowed(h, j)) add(trials, j, h.carry);
   if (trials.empty()) {
     expect.generation = generation_;
     if (!p.closing) ++windows_;
     std::string why = same_generation ? "generation " + std::to_string(generation_) +
                                             " kept although weight table " + std::to_string(oldest) +
-                                            " was written before the window's first round"
+                                            " was written before the window could open"
                                       : "generation " + std::to_string(dut.generation) +
                                             " with no weight table written since generation " +
                                             std::to_string(generation_);
     return fail(why + "; expected " + expect.str() + ", seen " + dut.str());
   }
 
+  // decodes shared between hypotheses
+  struct Done {
+    Weights table;
+    Checks carry;
+    WindowOut out;
+  };
+  std::deque<Done> done;
+  auto decode = [&](int table, const Checks& carry) -> const WindowOut& {
+    WindowIn in;
+    in.events = p.events;
+    in.carry_in = p.first_of_run ? Checks() : carry;
+    in.final_window = p.final_window;
+    in.weights = tables_[table];
+    for (const auto& d : done)
+      if (d.table == in.weights && d.carry == in.carry_in) return d.out;
+    done.push_back(Done{in.weights, in.carry_in, decode_window(in)});
+    return done.back().out;
+  };
+  auto carry_after = [&](const WindowOut& out) { return dut.failed || p.final_window ? Checks() : out.carry_out; };
+
   std::vector<Hypothesis> survivors;
   std::string first_reason;
   bool predicted = false;
-  auto keep = [&](int table, const Checks& carry) {
-    for (const auto& s : survivors)
-      if (s.carry == carry && s.table == table) return;
-    survivors.push_back(Hypothesis{table, carry});
-  };
-
-  if (p.closing) {
-    for (const auto& h : trials) keep(h.table, Checks());
-  } else {
-    struct Done {
-      Weights table;
-      Checks carry;
-      WindowOut out;
-    };
-    std::vector<Done> done;
-    for (const auto& h : trials) {
-      WindowIn in;
-      in.events = p.events;
-      in.carry_in = p.first_of_run ? Checks() : h.carry;
-      in.final_window = p.final_window;
-      in.weights = tables_[h.table];
-      const WindowOut* out = nullptr;
-      for (const auto& d : done)
-        if (d.table == in.weights && d.carry == in.carry_in) out = &d.out;
-      if (!out) {
-        done.push_back(Done{in.weights, in.carry_in, decode_window(in)});
-        out = &done.back().out;
-      }
-      std::string reason = judge(dut, *out);
-      if (!reason.empty()) {
-        if (first_reason.empty()) first_reason = reason;
-        continue;
-      }
-      predicted = predicted || out->failed();
-      keep(h.table, dut.failed || p.final_window ? Checks() : out->carry_out);
+  for (const auto& h : trials) {
+    if (p.closing) {
+      add(survivors, h.table, Checks());
+      continue;
     }
+    const WindowOut& out = decode(h.table, h.carry);
+    std::string reason = judge(dut, out);
+    if (!reason.empty()) {
+      if (first_reason.empty()) first_reason = reason;
+      continue;
+    }
+    predicted = predicted || out.failed();
+    add(survivors, h.table, carry_after(out));
   }
 
   if (!p.closing) ++windows_;
   if (p.final_window) ++finals_;
   if (p.closing) ++closings_;
   if (survivors.empty()) {
-    // carry on with the first hypothesis so that one fault is reported once
-    hypotheses_.assign(1, Hypothesis{trials.front().table, Checks()});
+    std::vector<int> candidates;
+    for (const auto& h : trials)
+      if (std::find(candidates.begin(), candidates.end(), h.table) == candidates.end()) candidates.push_back(h.table);
+    std::sort(candidates.begin(), candidates.end());
+
+    // tables that explain the record but are not allowed
+    std::vector<int> stale;
+    std::vector<Checks> resume;
+    for (const auto& h : hypotheses_) {
+      if (same_generation && h.table < oldest) continue;
+      for (int t = 0; t < int(tables_.size()); ++t) {
+        if (allowed(h, t)) continue;
+        const WindowOut& out = decode(t, h.carry);
+        if (!judge(dut, out).empty()) continue;
+        if (std::find(stale.begin(), stale.end(), t) == stale.end()) stale.push_back(t);
+        Checks carry = carry_after(out);
+        if (std::find(resume.begin(), resume.end(), carry) == resume.end()) resume.push_back(carry);
+      }
+    }
+    std::sort(stale.begin(), stale.end());
+    std::string why = first_reason;
+    if (!stale.empty() && same_generation) {
+      why = "generation " + std::to_string(dut.generation) + " is unchanged but the record matches only " +
+            table_names(stale, tables_) + ", not the table in force, " + table_names(candidates, tables_);
+    } else if (!stale.empty()) {
+      why = "generation " + std::to_string(dut.generation) + " is new but the record matches only the stale " +
+            table_names(stale, tables_) + ", where the new generation takes " +
+            (candidates.size() == 1 ? table_names(candidates, tables_)
+                                    : "one of weight tables " + std::to_string(candidates.front()) + " to " +
+                                          std::to_string(candidates.back()));
+    }
+
+    // carry on from the design's own carry so that later windows are judged from it
+    if (resume.empty()) resume.push_back(Checks());
+    hypotheses_.clear();
+    for (int t : candidates)
+      for (const auto& carry : resume) add(hypotheses_, t, carry);
     generation_ = dut.generation;
     expect.generation = dut.generation;
-    return fail(first_reason + "; expected " + expect.str() + ", seen " + dut.str());
+    return fail(why + "; expected " + expect.str() + ", seen " + dut.str());
   }
 
   if (next_generation && !same_generation) ++generation_changes_;

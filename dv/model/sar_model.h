@@ -130,7 +130,7 @@ class StreamModel {
     bool final_window = false;
     uint32_t first_round = 0;
     int rounds = 0;
-    int settled = 0;               // tables written before the beat ahead of the first round
+    int settled = 0;               // tables that the window's opening has certainly taken
     std::vector<Checks> events;
   };
   struct Hypothesis {

@@ -801,6 +801,57 @@ void test_stream() {
     why = model.check_record(at_once[0], false);
     if (why.empty()) why = model.check_record(at_once[1], false);
     expect(why.empty(), "the latest write may take effect at once", why);
+
+    // a new generation never decodes with a table in force before it
+    model.reset();
+    play(model, {{5, light}});
+    Record stale = old_table[0];
+    stale.generation = 1;
+    why = model.check_record(stale, false);
+    expect(why.find("generation 1 is new") != std::string::npos &&
+               why.find("stale weight table 0 (0x88888888)") != std::string::npos,
+           "a new generation decoded with the reset table is refused", why);
+    model.reset();
+    play(model, {{5, light}, {30, other}});
+    why = model.check_record(light_table[0], false);
+    if (why.empty()) why = model.check_record(light_table[1], false);
+    expect(why.empty(), "a new generation decoded with the new table is accepted", why);
+    why = model.check_record(third, third.last);
+    expect(why.find("generation 2 is new") != std::string::npos &&
+               why.find("stale weight table 1 (0x88888388)") != std::string::npos,
+           "a new generation decoded with the table in force is refused", why);
+
+    // two writes before an opening, the second one takes effect
+    WindowIn head;
+    head.events.assign(events.begin(), events.begin() + 26);
+    head.weights = flat(8);
+    Checks carry = decode_window(head).carry_out;
+    auto second = [&](const Weights& table) {
+      WindowIn in;
+      in.events.assign(events.begin() + 13, events.begin() + 39);
+      in.carry_in = carry;
+      in.weights = table;
+      WindowOut out = decode_window(in);
+      Record record;
+      record.flips = out.flips;
+      record.observable = out.observable;
+      record.first_round = 13;
+      record.rounds = 13;
+      record.generation = 1;
+      return record;
+    };
+    expect(second(light).flips != second(other).flips, "the two writes decode differently");
+    model.reset();
+    play(model, {{16, light}, {18, other}});
+    why = model.check_record(old_table[0], false);
+    if (why.empty()) why = model.check_record(second(light), false);
+    expect(why.find("stale weight table 1") != std::string::npos,
+           "the first of two writes before the window can open is refused", why);
+    model.reset();
+    play(model, {{16, light}, {18, other}});
+    why = model.check_record(old_table[0], false);
+    if (why.empty()) why = model.check_record(second(other), false);
+    expect(why.empty(), "the second of two writes before the window can open takes effect", why);
   }
 }
 
