@@ -194,12 +194,15 @@ bool Scoreboard::on_apb(bool write, uint32_t addr, uint32_t data, uint32_t strb,
       break;
     }
     case kRegBudget: {
+      // a write that selects none of the register's bytes changes nothing and marks nothing
+      if ((strb & 0x3) == 0) break;
       uint32_t merged = byte_merge(csr_.budget, data, strb) & 0xFFFF;
       csr_.budget = std::max(merged, kBudgetMin);
       csr_.budget_pending = true;
       break;
     }
     case kRegWeights: {
+      if (strb == 0) break;
       csr_.weights = byte_merge(csr_.weights, data, strb);
       csr_.weights_pending = true;
       written_.push_back(csr_.weights);
