@@ -87,9 +87,9 @@ weakness found by reasoning.
   because the ports cannot reach it in simulation.
 - The round-index wrap at 0xFFFFFFFF is tested in the stream bench (with the expected index
   preloaded) and in the model, not at the top level.
-- The reference model accepts a record decoded with a stale weight table after a generation
-  change. The harness's own table check catches that case, but the model's scoreboard alone does
-  not.
+- A record decoded with a stale weight table is caught by the model only when its flips differ
+  from every table the model allows at that generation. Records carry no correction edges, so the
+  rest is left to the harness's own table check on the monitored correction.
 - The test plan's cover points are the named cases of the test lists. No covergroup measures
   them, so only line and branch coverage is reported.
 - Mutant m09 is waived: the proof of its equivalence leaves the six partitions of the unreset
