@@ -9,7 +9,8 @@ PERF_LIST ?= dv/tests/cases/perf.list
 TOP_ONLY ?=
 TOP_ARGS ?=
 
-HARNESS_SV := $(HARNESS_DIR)/sar_corr_mon.sv $(HARNESS_DIR)/sar_corr_mon_bind.sv
+HARNESS_SV := $(addprefix $(HARNESS_DIR)/, \
+  sar_corr_mon.sv sar_corr_mon_bind.sv sar_cover.sv sar_cover_bind.sv)
 HARNESS_COMMON := \
   $(addprefix $(HARNESS_DIR)/,harness.cpp bench.cpp scoreboard.cpp monitor.cpp tests.cpp) \
   $(filter-out %/test_model.cc %/test_sampler.cc %_test.cc, \
@@ -24,11 +25,31 @@ TOP_VERILATE_OPTIONS := --cc --exe --build -j $(HARNESS_JOBS) --assert -Wno-fata
   --top-module sar_ufd -f $(TOP_FILELIST) $(HARNESS_SV) $(HARNESS_CXX) \
   -CFLAGS "$(HARNESS_CFLAGS)" -o sim
 TOP_VERILATOR_BUILD = $(VERILATOR) $(TOP_VERILATE_OPTIONS) --Mdir $(HARNESS_BUILD)/verilator
-TOP_COVERAGE_BUILD = \
-  $(VERILATOR) $(TOP_VERILATE_OPTIONS) --coverage-line --Mdir $(HARNESS_BUILD)/coverage
+TOP_COVERAGE_BUILD = $(VERILATOR) $(TOP_VERILATE_OPTIONS) --coverage-line --coverage-user \
+  --Mdir $(HARNESS_BUILD)/coverage
 TOP_SIM_BUILD = $(SIM_VERILATE) $(TOP_VERILATE_OPTIONS) --Mdir $(HARNESS_SIM_BUILD)/sim
-TOP_COVERAGE_REPORT = $(VERILATOR_COVERAGE) --write-info $(HARNESS_BUILD)/coverage/coverage.info
+TOP_COVERAGE_DIR := $(HARNESS_BUILD)/coverage
 COVERAGE_TARGET ?= 90
+
+# The cover points sit in the same data as the lines, and --write-info would list them as lines,
+# so they are split off before the line and branch report.
+TOP_COVERAGE_MERGE = $(VERILATOR_COVERAGE) --write $(TOP_COVERAGE_DIR)/merged.dat
+TOP_COVERAGE_SPLIT = awk 'index($$0, "\001t\002user\001") == 0'
+TOP_COVERAGE_REPORT = $(VERILATOR_COVERAGE) --write-info $(TOP_COVERAGE_DIR)/coverage.info
+
+# every cp_ label of the cover module must appear in the merged data with a count above zero
+TOP_COVER_MODULE := $(HARNESS_DIR)/sar_cover.sv
+TOP_COVER_POINTS = awk \
+  'FNR == NR { if (match($$0, /^[ \t]*cp_[a-z0-9_]+[ \t]*:/)) { \
+      name = substr($$0, RSTART, RLENGTH); gsub(/[ \t:]/, "", name); order[++m] = name } next } \
+   index($$0, "\001page\002v_user/sar_cover\001") { \
+      start = index($$0, "\001o\002") + 3; name = substr($$0, start); \
+      name = substr(name, 1, index(name, "\001") - 1); hits[name] += $$NF; found++ } \
+   END { n = 0; missed = ""; \
+         for (i = 1; i <= m; i++) if (hits[order[i]] > 0) n++; else missed = missed " " order[i]; \
+         printf "cover points: %d of %d hit\n", n, m; \
+         if (missed != "") printf "unhit cover points:%s\n", missed; \
+         exit (!m || !found || n < m) }'
 
 TOP_SIM_BINARY := $(strip $(if $(filter simulator,$(TOP_SIM)), \
   $(HARNESS_SIM_BUILD)/sim/sim,$(HARNESS_BUILD)/verilator/sim))
@@ -62,22 +83,26 @@ top-perf: $(if $(filter simulator,$(TOP_SIM)),top-build-sim,top-build-verilator)
 	  $(if $(TOP_ONLY),--only '$(TOP_ONLY)') $(TOP_ARGS)
 
 top-coverage:
-	@mkdir -p $(HARNESS_BUILD)/coverage/data
-	@rm -f $(HARNESS_BUILD)/coverage/data/*.dat
-	@$(TOP_COVERAGE_BUILD) > $(HARNESS_BUILD)/coverage/build.log 2>&1 \
-	  || { tail -n 40 $(HARNESS_BUILD)/coverage/build.log; echo "[FAIL] top coverage build"; exit 1; }
-	@SAR_COVERAGE_DIR=$(abspath $(HARNESS_BUILD)/coverage/data) $(HARNESS_BUILD)/coverage/sim \
-	  --list $(TOP_LIST) --jobs $(HARNESS_JOBS) --logs $(HARNESS_BUILD)/coverage/logs $(TOP_ARGS); \
+	@mkdir -p $(TOP_COVERAGE_DIR)/data
+	@rm -f $(TOP_COVERAGE_DIR)/data/*.dat $(TOP_COVERAGE_DIR)/*.dat $(TOP_COVERAGE_DIR)/coverage.info
+	@$(TOP_COVERAGE_BUILD) > $(TOP_COVERAGE_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(TOP_COVERAGE_DIR)/build.log; echo "[FAIL] top coverage build"; exit 1; }
+	@SAR_COVERAGE_DIR=$(abspath $(TOP_COVERAGE_DIR)/data) $(TOP_COVERAGE_DIR)/sim \
+	  --list $(TOP_LIST) --jobs $(HARNESS_JOBS) --logs $(TOP_COVERAGE_DIR)/logs $(TOP_ARGS); \
 	  status=$$?; \
-	  $(TOP_COVERAGE_REPORT) $(HARNESS_BUILD)/coverage/data/*.dat || exit 1; \
+	  $(TOP_COVERAGE_MERGE) $(TOP_COVERAGE_DIR)/data/*.dat || exit 1; \
+	  $(TOP_COVERAGE_SPLIT) $(TOP_COVERAGE_DIR)/merged.dat > $(TOP_COVERAGE_DIR)/lines.dat; \
+	  $(TOP_COVERAGE_REPORT) $(TOP_COVERAGE_DIR)/lines.dat || exit 1; \
 	  awk -F '[:,]' -v target=$(COVERAGE_TARGET) \
 	    '/^DA:/ { n++; if ($$3 > 0) h++ } /^BRDA:/ { b++; if ($$5 > 0) c++ } \
 	    END { if (!n || !b) exit 1; \
 	          printf "top coverage: lines %d of %d (%.1f%%), branches %d of %d (%.1f%%), target %d%%\n", \
 	            h, n, 100 * h / n, c, b, 100 * c / b, target; \
 	          exit (100 * h < target * n || 100 * c < target * b) }' \
-	    $(HARNESS_BUILD)/coverage/coverage.info; covered=$$?; \
-	  if [ $$status -eq 0 ] && [ $$covered -eq 0 ]; then echo "[pass] top coverage"; \
+	    $(TOP_COVERAGE_DIR)/coverage.info; covered=$$?; \
+	  $(TOP_COVER_POINTS) $(TOP_COVER_MODULE) $(TOP_COVERAGE_DIR)/merged.dat; points=$$?; \
+	  if [ $$status -eq 0 ] && [ $$covered -eq 0 ] && [ $$points -eq 0 ]; then \
+	    echo "[pass] top coverage"; \
 	  else echo "[FAIL] top coverage"; exit 1; fi
 
 # C++ only, with a loopback in place of the design

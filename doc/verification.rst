@@ -1,0 +1,83 @@
+========================
+Sarissa-UFD verification
+========================
+
+The top level, sar_ufd, is verified by a C++ testbench that drives its three ports. A stream
+source sends rounds, a sink takes records with programmable stalls, and an APB master reads and
+writes the registers. Every record is checked against the reference model, and the registers are
+checked against the counts that the testbench keeps. The top-level tests, with their seeds and
+parameters, are listed in ``dv/tests/cases/top.list``.
+
+Coverage
+========
+
+``make coverage`` builds sar_ufd and the testbench with Verilator line and user coverage, runs
+the top-level list and merges the data of every test. Line and branch coverage of the design must
+each reach 90%, and every cover point must be hit at least once. A coverage file that cannot be
+read or a cover point missing from the data fails the check.
+
+Cover points
+============
+
+The cover points are SystemVerilog cover properties of the module sar_cover, which is bound into
+sar_ufd. They read only the ports and the interface instances ctrl, win, csr and carry, so no
+point depends on the inside of a unit. Every point is sampled on the rising edge of clk and is
+disabled while rst_n is low, except the two reset points. A record counts when the master
+transfers it.
+
+The timestamp queue is held inside sar_seq, so sar_cover follows its depth from the pushes
+(win.last_round_seen) and the pops (csr.lat_valid). Cause defect store has no point, because a
+window of more than 512 defects fills the boundary-edge store first and reports cause edge store.
+
+=========================== ===================================================== ==========
+point                       shows                                                 hits
+=========================== ===================================================== ==========
+cp_phase_seed               phase SEED entered                                    3,520
+cp_phase_grow               phase GROW entered                                    3,247
+cp_phase_peel               phase PEEL entered                                    3,070
+cp_phase_commit             phase COMMIT entered                                  3,504
+cp_phase_wait               phase WAIT entered                                    35
+cp_phase_clear              phase CLEAR entered                                   3,437
+cp_abort_seed               abort in phase SEED                                   203
+cp_abort_grow               abort in phase GROW                                   169
+cp_abort_peel               abort in phase PEEL                                   17
+cp_fail_budget              failed record with cause budget                       144
+cp_fail_edge                failed record with cause edge store                   220
+cp_fail_peel                failed record with cause peel stack                   2
+cp_fail_sequence            closing record with cause sequence                    88
+cp_final_first_1            final window 0 of 1 round                             34
+cp_final_first_26           final window 0 of 26 rounds                           2
+cp_final_later_14           final window after window 0, 14 rounds                7
+cp_final_later_26           final window after window 0, 26 rounds                57
+cp_closing_opened           closing window opened as such                         67
+cp_closing_converted        open unready window turned into the closing window    22
+                            (win.seq_close)
+cp_carry_sent               carry mask with at least one bit set                  612
+cp_beat_held                beat offered while s_axis_tready is low               3,105,278
+cp_master_stalled_full      record waiting on the master with two records queued  579,398
+cp_beats_back_to_back       beats taken in two consecutive cycles                 39,786
+cp_apb_error                APB access completed with pslverr                     16
+cp_write_weights            write to WEIGHTS with a byte strobe set               55
+cp_write_budget             write to BUDGET with a byte strobe set                58
+cp_apply_weights            opening that applies a pending weight table           27
+cp_stamps_full              six entries in the timestamp queue                    5,026
+cp_latency_over_target      record taken with a latency above 2,300 cycles        709
+cp_reset_record_waiting     rst_n falls while a record waits on the master        3
+cp_beat_after_reset         beat taken in the first cycle after reset             46
+=========================== ===================================================== ==========
+
+The final-window points count healthy records only. A window is taken as window 0 when its first
+round index is 0.
+
+Results
+=======
+
+========================== ======================== ========
+measure                    result                   target
+========================== ======================== ========
+lines                      2,530 of 2,568 (98.5%)   90%
+branches                   1,362 of 1,381 (98.6%)   90%
+cover points               31 of 31 hit             all
+========================== ======================== ========
+
+The run takes about 7 minutes on eight cores.

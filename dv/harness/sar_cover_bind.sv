@@ -1,0 +1,20 @@
+bind sar_ufd sar_cover u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .ctrl(ctrl),
+    .win(win),
+    .csr(csr),
+    .carry(carry)
+);
