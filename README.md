@@ -35,8 +35,8 @@ logical-observable parity. Every window ends within a programmable cycle budget.
   `sw/sar_ufd_regs.h`.
 
 The documents are in `doc/`: the specification, the interface (ports, record and registers), the
-microarchitecture, the edge-state unit, the reference model, the formal proofs, the mutants and
-the design review.
+microarchitecture, the edge-state unit, the reference model, the verification plan with its cover
+points, the formal proofs, the mutants and the design review.
 
 ## Running
 
@@ -58,6 +58,7 @@ are in `tools/README.rst`.
 | failed fraction at 1% (nearly all on the edge store) | 0.74 | reported | `top-perf` |
 | line coverage of the RTL by the top-level tests | 98.5% (2,530 of 2,568) | 90% | `coverage` |
 | branch coverage of the RTL by the top-level tests | 98.6% (1,362 of 1,381) | 90% | `coverage` |
+| test-plan cover points hit | 31 of 31 | all | `coverage` |
 | worst setup slack in synthesis, slow corner, 1,739 ps clock | +10.7 ps, no failing endpoint | 0 ps or more | `synth` |
 | layout estimate of synthesis at 1,739 ps | met with 3 ps to spare | met | `synth` |
 | cells and area | 228,981 cells, 48,027 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
@@ -90,8 +91,6 @@ weakness found by reasoning.
 - A record decoded with a stale weight table is caught by the model only when its flips differ
   from every table the model allows at that generation. Records carry no correction edges, so the
   rest is left to the harness's own table check on the monitored correction.
-- The test plan's cover points are the named cases of the test lists. No covergroup measures
-  them, so only line and branch coverage is reported.
 - Mutant m09 is waived: the proof of its equivalence leaves the six partitions of the unreset
   timestamp ages open.
 - At 1% noise 74% of windows fail on the boundary-edge store, as the specification expects for
