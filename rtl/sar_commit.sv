@@ -164,7 +164,8 @@ module sar_commit
   // no transfer completes while the queue is held in reset
   assign m_axis_tvalid = rst_n && queue_count != '0;
   assign m_axis_tdata = queue_rec[queue_head];
-  assign m_axis_tlast = queue_rec[queue_head].last;
+  // the queue storage has no reset, so tlast is held low with tvalid to keep it known
+  assign m_axis_tlast = m_axis_tvalid && queue_rec[queue_head].last;
 
   assign ctrl.queue_count = queue_count;
   assign csr.queued = queue_count;
