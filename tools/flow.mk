@@ -167,3 +167,48 @@ CHECK_TOOLS := $(POPPY) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(GATESYN) $
 check-tools:
 	@missing=""; for tool in $(CHECK_TOOLS); do command -v $$tool >/dev/null 2>&1 || missing="$$missing $$tool"; done; \
 	if [ -n "$$missing" ]; then echo "[FAIL] tools not on PATH:$$missing"; exit 1; fi; echo "[pass] tools on PATH"
+
+EQCHECK ?= eqcheck
+EQCHECK_BUDGET ?= 900
+GATE_ROOT ?= build/gate
+CELL_MODEL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+CELL_MODELS := $(sort $(wildcard $(CELL_MODEL_DIR)/*RVT*.v)) $(CELL_MODEL_DIR)/empty.v
+
+# eqcheck reads the reference, netlists and stages from the folder below the one it runs in, and
+# refuses a path through a symbolic link, so it runs in the real folder.
+# $(call eqcheck_run,NAME,TOP,SDC,RESET,LABEL,NETLIST)
+define eqcheck_run
+	@test -f $(6) || { echo "[FAIL] eqcheck $(5) $(1): $(6) missing"; exit 1; }
+	@cp $(6) $(GATE_ROOT)/$(1)/eq/in/$(5).v
+	@cd $(GATE_ROOT)/$(1)/eq && $(PYTHON) $(abspath tools/eqcheck_job.py) --reference in/reference.v \
+	  --netlist in/$(5).v --top $(2) --sdc $(abspath $(3)) --reset $(4) --stages in/stages --libs '$(SYNTH_LIBS)' --budget $(EQCHECK_BUDGET) \
+	  --threads $(NPROC) --name $(5) > $(5).job
+$(call checked,eqcheck $(5) $(1),$(GATE_ROOT)/$(1)/eq/$(5).out,\
+  cd $$(realpath $(GATE_ROOT)/$(1)/eq) && start=$$(date +%s); \
+  timeout $$(( $(EQCHECK_BUDGET) + 300 )) $(EQCHECK) --config $(5).job; status=$$?; \
+  echo "exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status)
+	@tail -n 1 $(GATE_ROOT)/$(1)/eq/$(5).out
+endef
+
+# Synthesis runs again with its stages and the reference, and the netlist of that run is proven.
+# The routed netlist is proven against the same reference when the layout has reached it.
+# $(call eqcheck_build,NAME,FILELIST,TOP,PARAMETERS,SDC,RESET,ROUTED)
+define eqcheck_build
+	@rm -rf $(GATE_ROOT)/$(1)/eq
+$(call checked,eqcheck synth $(1),$(GATE_ROOT)/$(1)/eq/synth.log,\
+  $(SYNTH_ENV) SYNTH_STAGES=$(GATE_ROOT)/$(1)/eq/in/stages \
+  SYNTH_REFERENCE=$(GATE_ROOT)/$(1)/eq/in/reference.v \
+  $(SYNTH_SCRIPT) $(3) $(2) $(GATE_ROOT)/$(1)/eq/in $(5) $(NPROC) $(4))
+	@cmp -s $(GATE_ROOT)/$(1)/eq/in/$(3).v $(SYNTH_ROOT)/$(1)/$(3).v || \
+	  echo "note: $(SYNTH_ROOT)/$(1)/$(3).v differs from the netlist of this run"
+$(call eqcheck_run,$(1),$(3),$(5),$(6),netlist,$(GATE_ROOT)/$(1)/eq/in/$(3).v)
+$(call eqcheck_run,$(1),$(3),$(5),$(6),routed,$(7))
+endef
+
+# The netlist starts from X with the kit's cell models and the macros' simulation models.
+# $(call gate_sim,FILELIST,TOP,NETLIST,DIR,SEED)
+define gate_sim
+	@test -f $(3) || { echo "[FAIL] gate sim $(2): $(3) missing"; exit 1; }
+$(call sim_checked,gate sim $(2) seed $(5),$(4)/sim.log,\
+  timeout $(SIM_TIMEOUT) $(POPPY) sim -nospecify $(CELL_MODELS) $(3) -f $(1) --top $(2) --seed $(5))
+endef

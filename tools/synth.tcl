@@ -2,6 +2,8 @@
 #   gatesyn tools/synth.tcl TOP FILELIST OUTDIR SDC THREADS [NAME=VALUE ..]
 # with SYNTH_LIBS (macro libraries last) and SYNTH_DONT_USE in the environment. With module names
 # in SYNTH_UNITS those modules keep their hierarchy, and only the reports by module are written.
+# SYNTH_STAGES names a folder for the inner stages and SYNTH_REFERENCE a file for the reference,
+# both read by the equivalence check.
 
 lassign $argv top file_list out_dir sdc threads
 set parameters [lrange $argv 5 end]
@@ -57,7 +59,11 @@ foreach parameter $parameters {
 read_rtl {*}$read_options {*}[list_sources $file_list]
 
 read_sdc $sdc
-synthesize
+set synth_options {}
+if {[info exists env(SYNTH_STAGES)]} {
+  lappend synth_options -stages $env(SYNTH_STAGES)
+}
+synthesize {*}$synth_options
 
 file mkdir $out_dir
 report_results > $out_dir/results.rpt
@@ -70,4 +76,9 @@ if {![llength $units]} {
   report_checks -path_count 10 -format end > $out_dir/endpoints.rpt
   report_checks -path_count 10 > $out_dir/paths.rpt
   report_estimate -path_count 4 > $out_dir/estimate.rpt
+}
+
+# reference for the equivalence check
+if {[info exists env(SYNTH_REFERENCE)]} {
+  write_reference -findings $env(SYNTH_REFERENCE).findings $env(SYNTH_REFERENCE)
 }
