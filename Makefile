@@ -51,6 +51,14 @@ synth-%:
 pnr: synth-sar_ufd
 	$(call pnr_build,sar_ufd,sar_ufd,syn/config.mk,$(call build_sdc,sar_ufd))
 
+# release checks of the netlists, outside CI
+.PHONY: eqcheck gate-sim
+eqcheck:
+	$(call eqcheck_build,sar_ufd,$(call build_list,sar_ufd)_syn.f,sar_ufd,$(sar_ufd.params),$(call build_sdc,sar_ufd),rst_n=0,build/pnr/sar_ufd/results/asap7/sar_ufd/base/6_final.v)
+
+gate-sim:
+	$(call gate_sim,dv/gate/tb.f,tb_gate,$(SYNTH_ROOT)/sar_ufd/sar_ufd.v,$(GATE_ROOT)/sar_ufd/sim,1)
+
 coverage: top-coverage
 
 model-check:
