@@ -59,9 +59,9 @@ are in `tools/README.rst`.
 | line coverage of the RTL by the top-level tests | 98.5% (2,530 of 2,568) | 90% | `coverage` |
 | branch coverage of the RTL by the top-level tests | 98.6% (1,362 of 1,381) | 90% | `coverage` |
 | test-plan cover points hit | 31 of 31 | all | `coverage` |
-| worst setup slack in synthesis, slow corner, 1,739 ps clock | +10.7 ps, no failing endpoint | 0 ps or more | `synth` |
-| layout estimate of synthesis at 1,739 ps | met with 3 ps to spare | met | `synth` |
-| cells and area | 228,981 cells, 48,027 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
+| worst setup slack in synthesis, slow corner, 1,739 ps clock, ideal clock before buffering | -1.1 ps on one endpoint | 0 ps or more | `synth` |
+| layout estimate of synthesis at 1,739 ps | met with 17 ps to spare | met | `synth` |
+| cells and area | 228,998 cells, 48,038 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
 | layout, slow corner (WC): worst setup slack after routing | +113.7 ps | 0 ps or more | `pnr` |
 | layout, fast corner (BC): worst hold slack after routing | +15.1 ps | 0 ps or more | `pnr` |
 | layout: router DRC violations, antenna violations | 0, 0 | 0 | `pnr` |
@@ -72,11 +72,16 @@ are in `tools/README.rst`.
 Each line is a check that fails or was not run, a missed target, a feature not yet built, or a
 weakness found by reasoning.
 
-- The routed and synthesized netlists have not been proved equal to the RTL, and the synthesized
-  netlist has not been simulated from unknown values. Both are release steps that were not run.
-- The timing margin in synthesis is thin (+10.7 ps, and 3 ps in the layout estimate, on a
-  root-table buffer path); the routed design has +113.7 ps. Synthesis results moved by tens of
-  picoseconds from run to run during closure.
+- `make eqcheck` has not proved the synthesized or the routed netlist equal to the RTL. A run of
+  900 s ended without an answer with 2,582 registers unpaired, and a run with the reset named was
+  stopped early. The unit-by-unit route was not tried. The synthesized netlist passes
+  `make gate-sim` (started from unknown values, every control output known after reset, 12
+  records matching hand-computed values).
+- Synthesis misses the clock by 1.1 ps on one endpoint (growth spread `head_valid_q` to a lane's
+  `insert_count_q`), timed with an ideal clock before buffering, after two rounds of RTL fixes
+  that took the design from -429.8 ps. The best synthesis figure was +10.7 ps with no failing
+  endpoint; small RTL edits since moved it by about 12 ps. The layout estimate meets the clock
+  with 17 ps to spare, and the routed design meets it at both corners.
 - The root-table proofs are bounded (depth 14 for the partition checks, 27 and 28 for progress and
   control) at 8 vertices, 2 lanes and a 4-entry forwarding buffer, and the partition checks start
   from zeroed flops. The unite bound of 18 cycles holds only within that depth, and peel-phase
