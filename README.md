@@ -62,10 +62,10 @@ are in `tools/README.rst`.
 | worst setup slack in synthesis, slow corner, 1,739 ps clock, ideal clock before buffering | -1.1 ps on one endpoint | 0 ps or more | `synth` |
 | layout estimate of synthesis at 1,739 ps | met with 17 ps to spare | met | `synth` |
 | cells and area | 228,998 cells, 48,038 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
-| layout, slow corner (WC): worst setup slack after routing | +113.7 ps | 0 ps or more | `pnr` |
-| layout, fast corner (BC): worst hold slack after routing | +15.1 ps | 0 ps or more | `pnr` |
+| layout, slow corner (WC): worst setup slack after routing | +182.8 ps | 0 ps or more | `pnr` |
+| layout, fast corner (BC): worst hold slack after routing | +14.0 ps | 0 ps or more | `pnr` |
 | layout: router DRC violations, antenna violations | 0, 0 | 0 | `pnr` |
-| layout: die area, utilization | 126,043 um2, 42% | none | `pnr` |
+| layout: die area, utilization | 126,073 um2, 42% | none | `pnr` |
 
 ## Known issues
 
