@@ -187,18 +187,25 @@ module sar_grow_lane
     return list_t'(BucketWidth'(at + offset));
   endfunction
 
+  // lowest set job of a mask, job 0 when none is set
+  function automatic job_index_t lowest_job(logic [JOBS-1:0] mask);
+    job_index_t pick;
+    pick = '0;
+    for (int j = JOBS - 1; j >= 0; j--) begin
+      if (mask[j]) begin
+        pick = job_index_t'(j);
+      end
+    end
+    return pick;
+  endfunction
+
   // lowest free job, which the next read takes
   always_comb begin
     job_free = '0;
     for (int j = 0; j < JOBS; j++) begin
       job_free[j] = !job_q[j].busy;
     end
-    job_pick = '0;
-    for (int j = JOBS - 1; j >= 0; j--) begin
-      if (job_free[j]) begin
-        job_pick = job_index_t'(j);
-      end
-    end
+    job_pick = lowest_job(job_free);
   end
 
   assign job_free_any = job_free != '0;
@@ -243,12 +250,7 @@ module sar_grow_lane
     for (int j = 0; j < JOBS; j++) begin
       uf_want[j] = job_q[j].pending_a || job_q[j].pending_b;
     end
-    uf_job = '0;
-    for (int j = JOBS - 1; j >= 0; j--) begin
-      if (uf_want[j]) begin
-        uf_job = job_index_t'(j);
-      end
-    end
+    uf_job   = lowest_job(uf_want);
     uf_which = !job_q[uf_job].pending_a;
     if (uf_hold_q) begin
       uf_job   = uf_hold_job_q;
@@ -306,12 +308,7 @@ module sar_grow_lane
     for (int j = 0; j < JOBS; j++) begin
       edge_want[j] = job_q[j].pending_unfreeze || job_q[j].pending_write;
     end
-    edge_job = '0;
-    for (int j = JOBS - 1; j >= 0; j--) begin
-      if (edge_want[j]) begin
-        edge_job = job_index_t'(j);
-      end
-    end
+    edge_job = lowest_job(edge_want);
     edge_is_write = !job_q[edge_job].pending_unfreeze;
     if (edge_hold_q) begin
       edge_job = edge_hold_job_q;
@@ -352,12 +349,11 @@ module sar_grow_lane
 
   // expansion queries
   always_comb begin
-    query_job = '0;
-    for (int j = JOBS - 1; j >= 0; j--) begin
-      if (job_q[j].pending_query) begin
-        query_job = job_index_t'(j);
-      end
+    logic [JOBS-1:0] query_want;
+    for (int j = 0; j < JOBS; j++) begin
+      query_want[j] = job_q[j].pending_query;
     end
+    query_job = lowest_job(query_want);
     if (query_hold_q) begin
       query_job = query_hold_job_q;
     end
@@ -408,12 +404,7 @@ module sar_grow_lane
 
   // retire: one job or one new edge per cycle
   always_comb begin
-    retire_job = '0;
-    for (int j = JOBS - 1; j >= 0; j--) begin
-      if (job_done[j]) begin
-        retire_job = job_index_t'(j);
-      end
-    end
+    retire_job = lowest_job(job_done);
     retire_rec = job_q[retire_job];
   end
 
