@@ -104,6 +104,7 @@ survived   the bench passed                                                 fail
 no-build   the copy did not compile, and the row leaves the table           retired
 line gone  no line reads as drawn, and the row leaves the table             retired
 timeout    the wall-clock limit was reached                                 failure
+error      the test failed, but no check, assertion or watchdog says why    failure
 =========  ===============================================================  =========
 
 A retired row keeps its status in the table as the record of why it left, and later runs skip

@@ -58,7 +58,8 @@ def run_test(tree, test, limit):
         match = re.search(r'^.*\b(error|fatal|fail)\b.*$', text, re.M | re.I)
         if match:
             return 'killed', match.group(0).strip()
-    return 'killed', f'make exited with {code}'
+    # a failure that no check, assertion or watchdog reported is no kill
+    return 'error', f'make exited with {code} and no log says why'
 
 
 def run_row(row, limit):
@@ -165,7 +166,7 @@ def main():
         print(f'{row["id"]} {row["unit"]} {row["test"]} {status}' + (f', {note}' if note else ''))
 
     counts = {status: sum(result[0] == status for result in results.values())
-              for status in ('killed', 'survived', 'no-build', 'line gone', 'timeout')}
+              for status in ('killed', 'survived', 'no-build', 'line gone', 'timeout', 'error')}
     print(f'mutants: {counts["killed"]} killed, {counts["survived"]} survived')
     others = ', '.join(f'{count} {status}' for status, count in counts.items()
                        if count and status not in ('killed', 'survived'))
