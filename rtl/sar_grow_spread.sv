@@ -27,9 +27,11 @@ module sar_grow_spread
   localparam int unsigned RestCountWidth = $clog2(RestDepth + 1);
   localparam int unsigned LaneWidth = $clog2(Lanes);
   localparam int unsigned PickWidth = $clog2(IncidentSlots);
+  localparam int unsigned RankWidth = $clog2(IncidentSlots + 1);
 
   typedef logic [IncidentSlots-1:0] slot_mask_t;
   typedef logic [PickWidth-1:0] pick_t;
+  typedef logic [RankWidth-1:0] rank_t;
 
   typedef struct packed {
     slot_mask_t fresh;
@@ -48,10 +50,12 @@ module sar_grow_spread
   found_t head_q;
   logic head_valid_q;
   logic head_load;
-  slot_mask_t taken_q;
-  slot_mask_t left_head;
-  slot_mask_t left_rest;
-  slot_mask_t ranked[Lanes];
+  found_t head_next;
+  rank_t rank_q[IncidentSlots];
+  rank_t rank_next[IncidentSlots];
+  rank_t left_q;
+  rank_t left_next;
+  rank_t base_q;
   logic [Lanes-1:0] pick_valid;
   pick_t pick_index[Lanes];
   logic [LaneWidth-1:0] rotate_q;
@@ -81,42 +85,38 @@ module sar_grow_spread
   assign found_pop = head_load && found_count_q != '0;
   assign found_push = rsp_valid && !drop && !(head_load && found_count_q == '0);
 
+  assign head_next = found_count_q != '0 ? found_q[found_rd_q] : found_in;
+
+  // Each fresh edge is ranked by the count of fresh edges below it as the head loads, so that the
+  // picks compare registered ranks and no count chain lies ahead of the lane handshakes.
+  always_comb begin
+    rank_t seen;
+    seen = '0;
+    for (int i = 0; i < IncidentSlots; i++) begin
+      rank_next[i] = seen;
+      seen = seen + rank_t'(head_next.fresh[i]);
+    end
+    left_next = (found_count_q != '0 || rsp_valid) ? seen : '0;
+  end
+
   always_ff @(posedge clk) begin
     if (found_push) begin
       found_q[found_wr_q] <= found_in;
     end
-    if (found_pop) begin
-      head_q <= found_q[found_rd_q];
-    end else if (head_load && rsp_valid) begin
-      head_q <= found_in;
+    if (head_load && (found_pop || rsp_valid)) begin
+      head_q <= head_next;
+      rank_q <= rank_next;
     end
   end
 
-  // Up to one edge per lane and cycle, lanes taken in turn. Every edge left is ranked by a
-  // count of the edges left below it, a thermometer that stops at the lane count, so that the
-  // picks of all lanes form side by side and not one after the other.
+  // Up to one edge per lane and cycle, lanes taken in turn. An accepted cycle hands out the next
+  // Lanes ranks from base_q, and left_q counts the edges still to go.
   always_comb begin
-    logic [Lanes-1:0] seen;
-
-    left_head = head_present ? head_q.fresh & ~taken_q : '0;
-    seen = '0;
-    for (int i = 0; i < IncidentSlots; i++) begin
-      ranked[0][i] = left_head[i] && !seen[0];
-      for (int k = 1; k < Lanes; k++) begin
-        ranked[k][i] = left_head[i] && seen[k-1] && !seen[k];
-      end
-      left_rest[i] = left_head[i] && seen[Lanes-1];
-      for (int k = Lanes - 1; k > 0; k--) begin
-        seen[k] = seen[k] || (seen[k-1] && left_head[i]);
-      end
-      seen[0] = seen[0] || left_head[i];
-    end
-
     for (int k = 0; k < Lanes; k++) begin
-      pick_valid[k] = ranked[k] != '0;
+      pick_valid[k] = left_q > rank_t'(k);
       pick_index[k] = '0;
       for (int i = 0; i < IncidentSlots; i++) begin
-        if (ranked[k][i]) begin
+        if (head_q.fresh[i] && rank_q[i] == base_q + rank_t'(k)) begin
           pick_index[k] = pick_index[k] | pick_t'(i);
         end
       end
@@ -136,7 +136,7 @@ module sar_grow_spread
   end
 
   assign accept = pick_valid != '0 && all_ready && !drop;
-  assign pop = head_present && !drop && (left_head == '0 || (accept && left_rest == '0));
+  assign pop = head_present && !drop && (left_q == '0 || (accept && left_q <= rank_t'(Lanes)));
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -158,7 +158,8 @@ module sar_grow_spread
       found_count_q <= '0;
       head_valid_q <= 1'b0;
       credit_q <= '0;
-      taken_q <= '0;
+      left_q <= '0;
+      base_q <= '0;
       rotate_q <= '0;
     end else begin
       if (found_push) begin
@@ -173,10 +174,12 @@ module sar_grow_spread
       end
       credit_q <= credit_q + (FoundPtrWidth + 1)'(query_fire) - (FoundPtrWidth + 1)'(pop);
 
-      if (pop) begin
-        taken_q <= '0;
+      if (head_load) begin
+        left_q <= left_next;
+        base_q <= '0;
       end else if (accept) begin
-        taken_q <= ~left_rest & head_q.fresh;
+        left_q <= left_q - rank_t'(Lanes);
+        base_q <= base_q + rank_t'(Lanes);
       end
       if (accept) begin
         rotate_q <= rotate_q + LaneWidth'(pick_count);

@@ -60,19 +60,6 @@ module sar_grow_walk
       .port(bank.mem)
   );
 
-  sar_ram_if #(
-      .WIDTH(EntryWidth),
-      .DEPTH(LaneEntries)
-  ) spare ();
-
-  sar_ram_sp #(
-      .WIDTH(EntryWidth),
-      .DEPTH(LaneEntries)
-  ) u_spare (
-      .clk (clk),
-      .port(spare.mem)
-  );
-
   // list heads
   entry_t head_q[Lists][SubLists];
   logic [Lists-1:0][SubLists-1:0] head_valid_q;
@@ -116,6 +103,8 @@ module sar_grow_walk
   logic [EntryCountWidth-1:0] stack_q;
   logic alloc_stack;
   logic alloc_bump;
+  logic spare_push_q;
+  entry_t spare_push_index_q;
 
   // link
   logic link_valid_q;
@@ -267,18 +256,35 @@ module sar_grow_walk
 
   // free pool
   assign alloc_stack = retire_alloc && stack_q != '0;
-  assign alloc_bump = retire_alloc && stack_q == '0 && bump_q != EntryCountWidth'(LaneEntries);
-  assign alloc_fail = retire_alloc && !alloc_stack && !alloc_bump;
+  assign alloc_bump  = retire_alloc && stack_q == '0 && bump_q != EntryCountWidth'(LaneEntries);
+  assign alloc_fail  = retire_alloc && !alloc_stack && !alloc_bump;
 
-  assign spare.req = alloc_stack || retire_free;
-  assign spare.we = retire_free;
-  assign spare.addr = retire_free ? stack_q[EntryWidth-1:0] : EntryWidth'(stack_q - 1'b1);
-  assign spare.wdata = retire_index;
+  // A freed entry is written into the stack one cycle late, from registers, so that no late retire
+  // decision reaches the stack RAM. Reads and writes then both address the top (stack_q - 1), and a
+  // pop in the cycle of the write takes the entry from spare_push_index_q.
+  sar_ram_if #(
+      .WIDTH(EntryWidth),
+      .DEPTH(LaneEntries)
+  ) spare ();
+
+  sar_ram_sp #(
+      .WIDTH(EntryWidth),
+      .DEPTH(LaneEntries)
+  ) u_spare (
+      .clk (clk),
+      .port(spare.mem)
+  );
+
+  assign spare.req = spare_push_q || stack_q != '0;
+  assign spare.we = spare_push_q;
+  assign spare.addr = EntryWidth'(stack_q - 1'b1);
+  assign spare.wdata = spare_push_index_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      bump_q  <= '0;
+      bump_q <= '0;
       stack_q <= '0;
+      spare_push_q <= 1'b0;
     end else begin
       if (alloc_bump) begin
         bump_q <= bump_q + 1'b1;
@@ -288,6 +294,13 @@ module sar_grow_walk
       end else if (retire_free) begin
         stack_q <= stack_q + 1'b1;
       end
+      spare_push_q <= retire_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_free) begin
+      spare_push_index_q <= retire_index;
     end
   end
 
@@ -301,9 +314,15 @@ module sar_grow_walk
       link_payload_q <= '0;
     end else begin
       link_valid_q <= retire_write && !alloc_fail;
-      link_from_stack_q <= alloc_stack;
-      link_index_q <= alloc_bump ? bump_q[EntryWidth-1:0] : retire_index;
-      link_target_q <= retire_target;
+      link_from_stack_q <= alloc_stack && !spare_push_q;
+      if (alloc_bump) begin
+        link_index_q <= bump_q[EntryWidth-1:0];
+      end else if (alloc_stack && spare_push_q) begin
+        link_index_q <= spare_push_index_q;
+      end else begin
+        link_index_q <= retire_index;
+      end
+      link_target_q  <= retire_target;
       link_payload_q <= retire_payload;
     end
   end
