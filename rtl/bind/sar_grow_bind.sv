@@ -91,6 +91,7 @@ bind sar_grow_walk sar_grow_walk_chk u_walk_chk (
     .bump(bump_q),
     .stack(stack_q),
     .free_push(retire_free),
+    .free_index(retire_index),
     .alloc_pop(alloc_stack),
     .link_valid(link_valid_q),
     .link_index(link_index),

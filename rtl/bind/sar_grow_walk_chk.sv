@@ -9,6 +9,7 @@ module sar_grow_walk_chk
     input logic [EntryCountWidth-1:0] bump,
     input logic [EntryCountWidth-1:0] stack,
     input logic free_push,
+    input entry_t free_index,
     input logic alloc_pop,
 
     input logic   link_valid,
@@ -18,6 +19,24 @@ module sar_grow_walk_chk
 );
 
   int unsigned failures = 0;
+
+  // free stack model
+  entry_t stack_model[LaneEntries];
+  logic pop_pending_q;
+  entry_t pop_expected_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pop_pending_q <= 1'b0;
+    end else begin
+      pop_pending_q <= alloc_pop;
+      if (alloc_pop) begin
+        pop_expected_q <= stack_model[stack-1'b1];
+      end else if (free_push) begin
+        stack_model[stack] <= free_index;
+      end
+    end
+  end
 
   a_pool_order :
   assert property (@(posedge clk) disable iff (!rst_n) stack <= bump && bump <= EntryCountWidth'(LaneEntries))
@@ -54,6 +73,15 @@ module sar_grow_walk_chk
   else begin
     failures++;
     $error("walk reads entry %0d, never handed out or under a write", read_index);
+  end
+
+  // The stack write lands a cycle late, so a pop right after a push must come from the bypass.
+  a_pool_lifo :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      pop_pending_q |-> link_valid && link_index == pop_expected_q)
+  else begin
+    failures++;
+    $error("free stack popped entry %0d, last freed %0d", link_index, pop_expected_q);
   end
 
 endmodule
