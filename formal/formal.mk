@@ -6,9 +6,14 @@ FORMAL_BUILD := build/formal
 FORMAL_PROOFS := \
   formal/uf/sar_uf.sby:control \
   formal/uf/sar_uf.sby:progress \
-  formal/uf/sar_uf.sby:partition \
-  formal/uf/sar_uf.sby:lifecycle \
+  formal/uf/sar_uf.sby:partition_root \
+  formal/uf/sar_uf.sby:partition_merge \
+  formal/uf/sar_uf.sby:lifecycle_root \
+  formal/uf/sar_uf.sby:lifecycle_merge \
   formal/uf/sar_uf.sby:cover \
+  formal/uf/sar_uf.sby:cover_stale \
+  formal/uf/sar_uf.sby:cover_peel \
+  formal/uf/sar_uf.sby:cover_abort \
   formal/seq/sar_seq.sby:prove \
   formal/seq/sar_seq.sby:cover
 

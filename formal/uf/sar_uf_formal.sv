@@ -11,6 +11,9 @@ module sar_uf_formal
     parameter int unsigned UNITE_BOUND = 18,
     parameter int unsigned ABORT_IDLE = 16,
     parameter bit LIFECYCLE = 1'b1,
+    // cover tasks only: 1 leads to the peel phase and 2 to an abort in growth (see the guidance
+    // below)
+    parameter int unsigned GUIDE = 0,
     localparam int unsigned PickWidth = $clog2(VERTICES + 1),
     localparam int unsigned PickTagWidth = (TAGS > 1) ? $clog2(TAGS) : 1
 ) (
@@ -93,7 +96,9 @@ module sar_uf_formal
       .BOUNDARY(Boundary),
       .LANES(LANES),
       .TAGS(TAGS),
-      .UNITE_BOUND(UNITE_BOUND)
+      .UNITE_BOUND(UNITE_BOUND),
+      .CONTEXTS(LANES * LANE_CONTEXTS),
+      .BUFFER_DEPTH(BUFFER_DEPTH)
   ) u_props (
       .clk(clk),
       .rst_n(rst_n),
@@ -119,6 +124,22 @@ module sar_uf_formal
       .peel_rsp_valid(peel.rsp_valid),
       .peel_rsp_tag(peel.rsp_tag),
       .peel_rsp(peel.rsp),
+      .context_ready(u_dut.context_ready),
+      .context_op(u_dut.op_q),
+      .context_boundary(u_dut.boundary_q),
+      .commit_select(u_dut.commit_select),
+      .slot_start(u_dut.slot_start),
+      .slot_done(u_dut.slot_done),
+      .slot_result_valid(u_dut.slot_result_valid),
+      .slot_vertex(u_dut.slot_vertex),
+      .slot_held(u_dut.slot_held),
+      .commit_update(u_dut.update),
+      .buffer_valid(u_dut.buffer_valid),
+      .buffer_vertex(u_dut.buffer_vertex),
+      .write_valid(u_dut.write_valid),
+      .write_pair(u_dut.write_pair),
+      .write_a_hit(u_dut.write_a_hit),
+      .write_b_hit(u_dut.write_b_hit),
       .tag_open(tag_open),
       .response_stray(response_stray),
       .unite_late(unite_late)
@@ -286,6 +307,35 @@ module sar_uf_formal
     end
   end
 
+  // Guidance narrows the stimulus of a cover task to one path through the window, so that the
+  // search stays short. A cover reached under it is reached by the contract above as well.
+  // Both paths have no requests in SEED and only unites in GROW. Path 1 has no aborts, unites
+  // on lane 0 alone, and in PEEL claims and peel updates on lane 0 and finds on lane 1. Path 2
+  // leaves growth only by an abort.
+  always_comb begin
+    if (rst_n && GUIDE != 0) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (window_q == WIN_SEED) begin
+          assume (!pick_valid[l]);
+        end
+        if (window_q == WIN_GROW && pick_valid[l]) begin
+          assume (pick_op[l] == UF_UNITE);
+          assume (GUIDE != 1 || l == 0);
+        end
+        if (GUIDE == 1 && window_q == WIN_PEEL && pick_valid[l]) begin
+          assume (l == 0 ? pick_op[l] != UF_FIND : pick_op[l] == UF_FIND);
+        end
+      end
+      if (GUIDE == 1) begin
+        assume (!pick_abort);
+      end
+      if (GUIDE == 2) begin
+        assume (!pick_abort || window_q == WIN_GROW);
+        assume (!pick_advance || window_q != WIN_GROW);
+      end
+    end
+  end
+
   // no response in the cycle after an abort
   always_ff @(posedge clk) begin
     abort_seen_q <= rst_n && ctrl.abort;
@@ -300,6 +350,19 @@ module sar_uf_formal
       f_abort_idle :
       assert (!(window_q == WIN_DRAIN && 32'(drain_count_q) >= ABORT_IDLE && !ctrl.uf_idle));
       f_no_response_after_abort : assert (!response_after_abort);
+    end
+  end
+
+  // d: growth ends by an abort while a compression write is queued
+  logic [BANKS-1:0] compress_queued;
+
+  for (genvar k = 0; k < BANKS; k++) begin : g_queue
+    assign compress_queued[k] = u_dut.g_bank[k].u_bank.queue_count_q != '0;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_queued_at_growth_end : cover (ctrl.abort && ctrl.phase == PHASE_GROW && |compress_queued);
     end
   end
 

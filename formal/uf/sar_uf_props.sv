@@ -1,11 +1,15 @@
 module sar_uf_props
   import sar_pkg::*;
+  import sar_uf_pkg::*;
 #(
     parameter int unsigned VERTICES = RootRecords,
     parameter int unsigned BOUNDARY = BoundaryVertex,
     parameter int unsigned LANES = Lanes,
     parameter int unsigned TAGS = 2 ** TagWidth,
     parameter int unsigned UNITE_BOUND = 256,
+    parameter int unsigned CONTEXTS = 4 * Lanes,
+    parameter int unsigned BUFFER_DEPTH = 12,
+    localparam int unsigned Slots = 2 * CONTEXTS,
     localparam int unsigned TagIndexWidth = (TAGS > 1) ? $clog2(TAGS) : 1,
     localparam int unsigned AgeWidth = $clog2(UNITE_BOUND + 2)
 ) (
@@ -35,6 +39,24 @@ module sar_uf_props
     input logic [LANES-1:0] peel_rsp_valid,
     input tag_t peel_rsp_tag[LANES],
     input uf_rsp_t peel_rsp[LANES],
+
+    // root-table state that the hazard covers watch
+    input logic [CONTEXTS-1:0] context_ready,
+    input uf_op_e context_op[CONTEXTS],
+    input logic [CONTEXTS-1:0] context_boundary,
+    input logic [CONTEXTS-1:0] commit_select,
+    input logic [Slots-1:0] slot_start,
+    input logic [Slots-1:0] slot_done,
+    input logic [Slots-1:0] slot_result_valid,
+    input vertex_t slot_vertex[Slots],
+    input held_t slot_held[Slots],
+    input uf_update_t commit_update,
+    input logic [BUFFER_DEPTH-1:0] buffer_valid,
+    input vertex_t buffer_vertex[BUFFER_DEPTH],
+    input logic write_valid,
+    input logic write_pair,
+    input logic [BUFFER_DEPTH-1:0] write_a_hit,
+    input logic [BUFFER_DEPTH-1:0] write_b_hit,
 
     output logic [TAGS-1:0] tag_open[LANES],
     output logic response_stray,
@@ -66,6 +88,13 @@ module sar_uf_props
   logic flag_error;
   logic self_error;
   logic late;
+
+  // peel updates answered in this cycle
+  logic peel_update;
+
+  // claims answered in this cycle, with the root they claimed
+  logic [LANES-1:0] claim_valid;
+  int unsigned claim_root[LANES];
 
   function automatic int unsigned slot(vertex_t vertex);
     return (vertex < vertex_t'(VERTICES)) ? int'(vertex) : 0;
@@ -106,6 +135,11 @@ module sar_uf_props
     merge_error = 1'b0;
     flag_error = 1'b0;
     self_error = 1'b0;
+    claim_valid = '0;
+    peel_update = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      claim_root[l] = 0;
+    end
 
     for (int pass = 0; pass < 2; pass++) begin
       for (int l = 0; l < LANES; l++) begin
@@ -221,6 +255,8 @@ module sar_uf_props
               end
 
               UF_CLAIM: begin
+                claim_valid[l] = 1'b1;
+                claim_root[l] = root_a;
                 expected = model_d[root_a];
                 expected.claim = 1'b1;
                 if (rsp.was_claimed != model_d[root_a].claim) begin
@@ -233,6 +269,7 @@ module sar_uf_props
               end
 
               default: begin
+                peel_update = 1'b1;
                 // a peel update changes a's own record; fields a non-root keeps stale are not
                 // compared
                 expected = model_d[slot(a)];
@@ -342,7 +379,153 @@ module sar_uf_props
     end
   end
 
+  // Hazards the partition depends on. Each is a cover, so that the proofs show they meet it.
+  localparam int unsigned PerLane = CONTEXTS / LANES;
+
+  logic [Slots-1:0] done_q;
+  logic [Slots-1:0] result_q;
+  logic [Slots-1:0] hit_root_q;
+  logic [Slots-1:0] follow;
+  logic [CONTEXTS-1:0] followed_q;
+  vertex_t stale_q[CONTEXTS];
+  logic [CONTEXTS-1:0] selected_q;
+  logic stale_follow;
+  logic stale_commit;
+  logic forward_both;
+  logic forward_both_commit;
+  logic same_root_one_cycle;
+  logic claim_during_find;
+  logic claim_during_path_find;
+
+  // A done slot whose root the union broadcast this cycle links moves to the winner.
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      follow[s] = slot_done[s] && commit_update.valid && commit_update.linked &&
+          slot_vertex[s] == commit_update.loser && slot_held[s].vertex != slot_vertex[s];
+    end
+  end
+
+  // Slot flags: the root came from a forwarding-buffer hit, that is the slot became done
+  // without a bank result in the cycle before. Context flags: a root of the unfinished unite
+  // was linked under another root while the unite held it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || clear) begin
+      done_q <= '0;
+      result_q <= '0;
+      hit_root_q <= '0;
+      followed_q <= '0;
+      selected_q <= '0;
+    end else begin
+      done_q <= slot_done;
+      result_q <= slot_result_valid;
+      selected_q <= commit_select;
+      for (int s = 0; s < Slots; s++) begin
+        if (slot_start[s]) begin
+          hit_root_q[s] <= 1'b0;
+        end else if (slot_done[s] && !done_q[s]) begin
+          hit_root_q[s] <= !result_q[s];
+        end
+      end
+      for (int c = 0; c < CONTEXTS; c++) begin
+        if (slot_start[2*c]) begin
+          followed_q[c] <= 1'b0;
+        end else if ((follow[2*c] || follow[2*c+1]) && context_op[c] == UF_UNITE &&
+                     !context_boundary[c]) begin
+          followed_q[c] <= 1'b1;
+          stale_q[c] <= commit_update.loser;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic present;
+    logic share;
+
+    // a: an unfinished unite of two roots follows one of them that another unite links, and
+    // commits once the forwarding entry of that root has left the buffer
+    stale_follow = 1'b0;
+    stale_commit = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if ((follow[2*c] || follow[2*c+1]) && context_op[c] == UF_UNITE && !context_boundary[c]) begin
+        stale_follow = 1'b1;
+      end
+      present = 1'b0;
+      for (int i = 0; i < BUFFER_DEPTH; i++) begin
+        if (buffer_valid[i] && buffer_vertex[i] == stale_q[c]) begin
+          present = 1'b1;
+        end
+      end
+      if (selected_q[c] && followed_q[c] && context_op[c] == UF_UNITE && !present) begin
+        stale_commit = 1'b1;
+      end
+    end
+
+    // b: two different roots of one unite found through the forwarding buffer, and both roots
+    // with an entry when the unite commits
+    forward_both = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (context_ready[c] && context_op[c] == UF_UNITE && !context_boundary[c] &&
+          hit_root_q[2*c] && hit_root_q[2*c+1] &&
+          slot_held[2*c].vertex != slot_held[2*c+1].vertex) begin
+        forward_both = 1'b1;
+      end
+    end
+    forward_both_commit = write_valid && write_pair && |write_a_hit && |write_b_hit;
+
+    // c: unites of two lanes ready in one cycle on a shared root, each of them a union of two
+    // roots or a boundary unite
+    same_root_one_cycle = 1'b0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      for (int d = 0; d < CONTEXTS; d++) begin
+        share = slot_held[2*c].vertex == slot_held[2*d].vertex ||
+            (!context_boundary[d] && slot_held[2*c].vertex == slot_held[2*d+1].vertex) ||
+            (!context_boundary[c] && slot_held[2*c+1].vertex == slot_held[2*d].vertex) ||
+            (!context_boundary[c] && !context_boundary[d] &&
+             slot_held[2*c+1].vertex == slot_held[2*d+1].vertex);
+        if (c / PerLane < d / PerLane && context_ready[c] && context_ready[d] &&
+            context_op[c] == UF_UNITE && context_op[d] == UF_UNITE && share &&
+            (context_boundary[c] || slot_held[2*c].vertex != slot_held[2*c+1].vertex) &&
+            (context_boundary[d] || slot_held[2*d].vertex != slot_held[2*d+1].vertex)) begin
+          same_root_one_cycle = 1'b1;
+        end
+      end
+    end
+
+    // e: a claim answered while a find on the claimed cluster is open and answers later, also
+    // with a find that starts below the root
+    claim_during_find = 1'b0;
+    claim_during_path_find = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      for (int m = 0; m < LANES; m++) begin
+        for (int t = 0; t < TAGS; t++) begin
+          if (claim_valid[l] && !suspended_q && open_q[m][t] && open_d[m][t] &&
+              op_q[m][t] == UF_FIND && peel_side_q[m][t] &&
+              32'(model_q[slot(a_q[m][t])].parent) == claim_root[l]) begin
+            claim_during_find = 1'b1;
+            if (32'(a_q[m][t]) != claim_root[l]) begin
+              claim_during_path_find = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      c_stale_follow : cover (stale_follow);
+      c_stale_root : cover (stale_commit);
+      c_forward_both : cover (forward_both);
+      c_forward_both_commit : cover (forward_both_commit);
+      c_same_root_one_cycle : cover (same_root_one_cycle);
+      c_claim_during_find : cover (claim_during_find);
+      c_claim_during_path_find : cover (claim_during_path_find);
+      c_peel_update : cover (peel_update);
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       f_root : assert (!root_error);
@@ -367,5 +550,60 @@ module sar_uf_props
   a_self :
   assert property (@(posedge clk) disable iff (!rst_n) !self_error)
   else $error("own record outside the cluster of its vertex");
+
+  c_stale_follow :
+  cover property (@(posedge clk) disable iff (!rst_n) stale_follow);
+
+  c_stale_root :
+  cover property (@(posedge clk) disable iff (!rst_n) stale_commit);
+
+  c_forward_both :
+  cover property (@(posedge clk) disable iff (!rst_n) forward_both);
+
+  c_forward_both_commit :
+  cover property (@(posedge clk) disable iff (!rst_n) forward_both_commit);
+
+  c_same_root_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) same_root_one_cycle);
+
+  c_claim_during_find :
+  cover property (@(posedge clk) disable iff (!rst_n) claim_during_find);
+
+  c_claim_during_path_find :
+  cover property (@(posedge clk) disable iff (!rst_n) claim_during_path_find);
+
+  c_peel_update :
+  cover property (@(posedge clk) disable iff (!rst_n) peel_update);
+
+  // how often the bench meets each hazard
+  int unsigned cover_hits[8];
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover_hits[0] <= cover_hits[0] + 32'(stale_follow);
+      cover_hits[1] <= cover_hits[1] + 32'(stale_commit);
+      cover_hits[2] <= cover_hits[2] + 32'(forward_both);
+      cover_hits[3] <= cover_hits[3] + 32'(forward_both_commit);
+      cover_hits[4] <= cover_hits[4] + 32'(same_root_one_cycle);
+      cover_hits[5] <= cover_hits[5] + 32'(claim_during_find);
+      cover_hits[6] <= cover_hits[6] + 32'(claim_during_path_find);
+      cover_hits[7] <= cover_hits[7] + 32'(peel_update);
+    end
+  end
+
+  initial begin
+    for (int i = 0; i < 8; i++) begin
+      cover_hits[i] = 0;
+    end
+  end
+
+  final begin
+    $display("sar_uf_props: hazard cycles: stale follow %0d, stale root %0d", cover_hits[0],
+             cover_hits[1]);
+    $display("sar_uf_props: hazard cycles: forward both %0d, at commit %0d, same root %0d",
+             cover_hits[2], cover_hits[3], cover_hits[4]);
+    $display("sar_uf_props: hazard cycles: claim during find %0d, path find %0d, peel update %0d",
+             cover_hits[5], cover_hits[6], cover_hits[7]);
+  end
 `endif
 endmodule

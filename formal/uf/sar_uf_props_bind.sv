@@ -1,7 +1,9 @@
 bind sar_uf sar_uf_props #(
     .VERTICES(RECORDS),
     .BOUNDARY(BOUNDARY),
-    .LANES   (LANES)
+    .LANES   (LANES),
+    .CONTEXTS(ContextCount),
+    .BUFFER_DEPTH(BUFFER_DEPTH)
 ) u_props (
     .clk(clk),
     .rst_n(rst_n),
@@ -27,6 +29,22 @@ bind sar_uf sar_uf_props #(
     .peel_rsp_valid(peel_lanes.rsp_valid),
     .peel_rsp_tag(peel_lanes.rsp_tag),
     .peel_rsp(peel_lanes.rsp),
+    .context_ready(context_ready),
+    .context_op(op_q),
+    .context_boundary(boundary_q),
+    .commit_select(commit_select),
+    .slot_start(slot_start),
+    .slot_done(slot_done),
+    .slot_result_valid(slot_result_valid),
+    .slot_vertex(slot_vertex),
+    .slot_held(slot_held),
+    .commit_update(update),
+    .buffer_valid(buffer_valid),
+    .buffer_vertex(buffer_vertex),
+    .write_valid(write_valid),
+    .write_pair(write_pair),
+    .write_a_hit(write_a_hit),
+    .write_b_hit(write_b_hit),
     .tag_open(),
     .response_stray(),
     .unite_late()

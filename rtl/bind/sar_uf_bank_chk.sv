@@ -40,6 +40,12 @@ module sar_uf_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) !compress_enable |=> queue_count == '0)
   else $error("compression queue kept outside growth");
 
+  // twin of the proof cover c_queued_at_growth_end: seeding or growth ends by an abort while a
+  // compression write is queued
+  c_queued_at_growth_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flush && compress_enable && queue_count != '0);
+
   // port
   a_grant_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(read_grant))
