@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Writes an eqcheck job that proves a netlist against the gatesyn reference."""
+"""Writes an eqcheck job that proves a netlist module against its gatesyn reference."""
 
 import argparse
 import re
@@ -38,10 +38,13 @@ def quoted(items):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--reference", required=True)
+    parser.add_argument("--netlist-reference", action="store_true",
+                        help="the reference is a netlist of gatesyn, with no x and no findings")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--sdc", required=True)
-    parser.add_argument("--stages", required=True)
+    parser.add_argument("--boxes", help="ports of the black boxes, by default REFERENCE.boxes")
+    parser.add_argument("--hints", action="append", default=[], help="a folder of stages")
     parser.add_argument("--reset", required=True, help="reset input and its active level, NAME=0|1")
     parser.add_argument("--libs", required=True, help="libraries, separated by spaces")
     parser.add_argument("--budget", type=int, required=True, help="wall seconds")
@@ -52,17 +55,24 @@ def main():
     clocks = sdc_clocks(args.sdc)
     if not clocks:
         sys.exit(f"{args.sdc}: no clock found")
-    kinds = finding_kinds(args.reference + ".findings")
-    if "stop" in kinds:
-        sys.exit(f"{args.reference}.findings: the reference was not written")
-    golden_x = "dont_care" if kinds & DONT_CARE_KINDS else "free"
-    boxes = args.reference + ".boxes"
+    if args.netlist_reference:
+        golden_x = "free"
+        golden = [args.reference]
+        candidate = [args.netlist]
+    else:
+        kinds = finding_kinds(args.reference + ".findings")
+        if "stop" in kinds:
+            sys.exit(f"{args.reference}.findings: the reference was not written")
+        golden_x = "dont_care" if kinds & DONT_CARE_KINDS else "free"
+        boxes = args.boxes or args.reference + ".boxes"
+        golden = [args.reference, boxes]
+        candidate = [args.netlist, boxes]
     reset_name, reset_level = args.reset.split("=")
 
     lines = [
         "input_paths:",
-        f"  - {quoted([args.reference, boxes])}",
-        f"  - {quoted([args.netlist, boxes])}",
+        f"  - {quoted(golden)}",
+        f"  - {quoted(candidate)}",
         f"verilog_design1_top: '{args.top}'",
         f"verilog_design2_top: '{args.top}'",
         f"liberty_files: {quoted(args.libs.split())}",
@@ -70,14 +80,16 @@ def main():
         f"reset: {{{reset_name}: {reset_level}}}",
         "reset_cycles: 2",
         f"golden_x: {golden_x}",
-        "coarse_cells: true",
         f"clock: {quoted(clocks)}",
-        f"hints: {quoted([args.stages])}",
         f"budget_wall_s: {args.budget}",
         f"threads: {args.threads}",
         f"report_json: {args.name}.json",
         f"log_file: {args.name}.log",
     ]
+    if not args.netlist_reference:
+        lines.append("coarse_cells: true")
+    if args.hints:
+        lines.append(f"hints: {quoted(args.hints)}")
     if len(clocks) > 1:
         lines.append("control_rule: off")
     print("\n".join(lines))

@@ -116,8 +116,9 @@ endef
 SYNTH_ENV = SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' TMPDIR=/tmp
 SYNTH_SCRIPT = timeout $(SYNTH_TIMEOUT) $(GATESYN) tools/synth.tcl
 
-# The flat run gives the netlist and its timing. A second run keeps the units apart, only for
-# their area and cell counts, because their borders change what the flat run optimizes.
+# The flat run gives the timing of the whole design. A second run keeps the units in place with
+# the ports of their text and writes units/TOP.v, the netlist of the release, which is laid out
+# and proved unit by unit.
 # $(call synth_build,NAME,FILELIST,TOP,PARAMETERS,SDC,UNITS)
 define synth_build
 	@rm -rf $(SYNTH_ROOT)/$(1)
@@ -131,35 +132,12 @@ $(if $(6),$(call checked,synth units $(1),$(SYNTH_ROOT)/$(1)/units/synth.log,\
   $(SYNTH_SCRIPT) $(3) $(2) $(SYNTH_ROOT)/$(1)/units $(5) $(NPROC) $(4) && \
   echo "$$(( $$(date +%s) - start ))" > $(SYNTH_ROOT)/$(1)/units/wall_seconds))
 $(call checked,synth report $(1),$(SYNTH_ROOT)/$(1)/summary.txt,\
-  $(PYTHON) tools/synth_report.py $(SYNTH_ROOT)/$(1) --macros '$(MACRO_CELLS)' \
+  $(PYTHON) tools/synth_report.py $(SYNTH_ROOT)/$(1) --top $(3) --macros '$(MACRO_CELLS)' \
     $(if $(6),--units '$(6)'))
 	@cat $(SYNTH_ROOT)/$(1)/summary.txt
 endef
 
-LAYPNR ?= laypnr
-PNR_TIMEOUT ?= 43200
-PNR_STAGE ?= finish
-
-# The stock flow lays out the synthesized netlist with laypnr in place of openroad. Its own
-# synthesis must not run: the netlist and constraints are put where that stage leaves its
-# results, and -o tells make to take them as they are.
-# $(call pnr_build,NAME,TOP,CONFIG,SDC)
-define pnr_build
-	@rm -rf build/pnr/$(1)
-	@mkdir -p build/pnr/$(1)/results/asap7/$(2)/base
-	@cp -p $(SYNTH_ROOT)/$(1)/$(2).v build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.v
-	@cp -p $(4) build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.sdc
-$(call checked,pnr $(1) $(PNR_STAGE),build/pnr/$(1)/pnr.log,\
-  MAKEFLAGS= timeout $(PNR_TIMEOUT) make -f $(FLOW_HOME)/Makefile \
-    DESIGN_CONFIG=$(abspath $(3)) \
-    WORK_HOME=$(abspath build/pnr/$(1)) \
-    OPENROAD_EXE=$$(command -v $(LAYPNR)) \
-    SYNTH_NETLIST_FILES=$(abspath $(SYNTH_ROOT)/$(1)/$(2).v) \
-    NUM_CORES=$(NPROC) \
-    -o $(abspath build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.v) \
-    -o $(abspath build/pnr/$(1)/results/asap7/$(2)/base/1_2_yosys.sdc) \
-    $(PNR_STAGE))
-endef
+include tools/layout.mk
 
 # every tool the checks call must be on PATH
 CHECK_TOOLS := $(POPPY) $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(GATESYN) $(PYTHON)
@@ -168,47 +146,10 @@ check-tools:
 	@missing=""; for tool in $(CHECK_TOOLS); do command -v $$tool >/dev/null 2>&1 || missing="$$missing $$tool"; done; \
 	if [ -n "$$missing" ]; then echo "[FAIL] tools not on PATH:$$missing"; exit 1; fi; echo "[pass] tools on PATH"
 
-EQCHECK ?= eqcheck
-EQCHECK_BUDGET ?= 900
 GATE_ROOT ?= build/gate
 CELL_MODEL_DIR := $(PLATFORM_DIR)/verilog/stdcell
 CELL_MODELS := $(sort $(wildcard $(CELL_MODEL_DIR)/*RVT*.v)) $(CELL_MODEL_DIR)/empty.v
 
-# eqcheck reads the reference, netlists and stages from the folder below the one it runs in, and
-# refuses a path through a symbolic link, so it runs in the real folder.
-# $(call eqcheck_run,NAME,TOP,SDC,RESET,LABEL,NETLIST)
-define eqcheck_run
-	@test -f $(6) || { echo "[FAIL] eqcheck $(5) $(1): $(6) missing"; exit 1; }
-	@cp $(6) $(GATE_ROOT)/$(1)/eq/in/$(5).v
-	@cd $(GATE_ROOT)/$(1)/eq && $(PYTHON) $(abspath tools/eqcheck_job.py) --reference in/reference.v \
-	  --netlist in/$(5).v --top $(2) --sdc $(abspath $(3)) --reset $(4) --stages in/stages --libs '$(SYNTH_LIBS)' --budget $(EQCHECK_BUDGET) \
-	  --threads $(NPROC) --name $(5) > $(5).job
-$(call checked,eqcheck $(5) $(1),$(GATE_ROOT)/$(1)/eq/$(5).out,\
-  cd $$(realpath $(GATE_ROOT)/$(1)/eq) && start=$$(date +%s); \
-  timeout $$(( $(EQCHECK_BUDGET) + 300 )) $(EQCHECK) --config $(5).job; status=$$?; \
-  echo "exit $$status after $$(( $$(date +%s) - start )) s"; exit $$status)
-	@tail -n 1 $(GATE_ROOT)/$(1)/eq/$(5).out
-endef
+include tools/equiv.mk
 
-# Synthesis runs again with its stages and the reference, and the netlist of that run is proven.
-# The routed netlist is proven against the same reference when the layout has reached it.
-# $(call eqcheck_build,NAME,FILELIST,TOP,PARAMETERS,SDC,RESET,ROUTED)
-define eqcheck_build
-	@rm -rf $(GATE_ROOT)/$(1)/eq
-$(call checked,eqcheck synth $(1),$(GATE_ROOT)/$(1)/eq/synth.log,\
-  $(SYNTH_ENV) SYNTH_STAGES=$(GATE_ROOT)/$(1)/eq/in/stages \
-  SYNTH_REFERENCE=$(GATE_ROOT)/$(1)/eq/in/reference.v \
-  $(SYNTH_SCRIPT) $(3) $(2) $(GATE_ROOT)/$(1)/eq/in $(5) $(NPROC) $(4))
-	@cmp -s $(GATE_ROOT)/$(1)/eq/in/$(3).v $(SYNTH_ROOT)/$(1)/$(3).v || \
-	  echo "note: $(SYNTH_ROOT)/$(1)/$(3).v differs from the netlist of this run"
-$(call eqcheck_run,$(1),$(3),$(5),$(6),netlist,$(GATE_ROOT)/$(1)/eq/in/$(3).v)
-$(call eqcheck_run,$(1),$(3),$(5),$(6),routed,$(7))
-endef
-
-# The netlist starts from X with the kit's cell models and the macros' simulation models.
-# $(call gate_sim,FILELIST,TOP,NETLIST,DIR,SEED)
-define gate_sim
-	@test -f $(3) || { echo "[FAIL] gate sim $(2): $(3) missing"; exit 1; }
-$(call sim_checked,gate sim $(2) seed $(5),$(4)/sim.log,\
-  timeout $(SIM_TIMEOUT) $(POPPY) sim -nospecify $(CELL_MODELS) $(3) -f $(1) --top $(2) --seed $(5))
-endef
+include tools/gate.mk

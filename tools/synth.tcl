@@ -1,9 +1,8 @@
 # gatesyn synthesis of one build; run as
 #   gatesyn tools/synth.tcl TOP FILELIST OUTDIR SDC THREADS [NAME=VALUE ..]
-# with SYNTH_LIBS (macro libraries last) and SYNTH_DONT_USE in the environment. With module names
-# in SYNTH_UNITS those modules keep their hierarchy, and only the reports by module are written.
-# SYNTH_STAGES names a folder for the inner stages and SYNTH_REFERENCE a file for the reference,
-# both read by the equivalence check.
+# with SYNTH_LIBS (macro libraries last) and SYNTH_DONT_USE in the environment. The modules named
+# in SYNTH_UNITS stay in place with the ports of their text, and SYNTH_STAGES names a folder for
+# the inner stages that guide the equivalence check.
 
 lassign $argv top file_list out_dir sdc threads
 set parameters [lrange $argv 5 end]
@@ -48,8 +47,9 @@ set units {}
 if {[info exists env(SYNTH_UNITS)]} {
   set units $env(SYNTH_UNITS)
 }
+# each unit is built where it stands, and nothing crosses its ports, so it can be proved alone
 if {[llength $units]} {
-  set_keep_hierarchy {*}$units
+  set_keep_hierarchy -in_place {*}$units
 }
 
 set read_options [list -top $top]
@@ -69,16 +69,8 @@ file mkdir $out_dir
 report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
 
-# netlist and timing of the flat build
-if {![llength $units]} {
-  write_netlist $out_dir/$top.v
-  report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing.rpt
-  report_checks -path_count 10 -format end > $out_dir/endpoints.rpt
-  report_checks -path_count 10 > $out_dir/paths.rpt
-  report_estimate -path_count 4 > $out_dir/estimate.rpt
-}
-
-# reference for the equivalence check
-if {[info exists env(SYNTH_REFERENCE)]} {
-  write_reference -findings $env(SYNTH_REFERENCE).findings $env(SYNTH_REFERENCE)
-}
+write_netlist $out_dir/$top.v
+report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing.rpt
+report_checks -path_count 10 -format end > $out_dir/endpoints.rpt
+report_checks -path_count 10 > $out_dir/paths.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt

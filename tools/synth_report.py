@@ -99,23 +99,14 @@ def read_wall(path):
     return int(lines[0])
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("out_dir", type=Path)
-    parser.add_argument("--macros", default="", help="patterns of macro cells")
-    parser.add_argument("--units", default="", help="modules synthesized apart for their area")
-    options = parser.parse_args()
-    out_dir = options.out_dir
-    macro_patterns = options.macros.split()
-    units = options.units.split()
-
+def read_run(out_dir, macro_patterns):
     results = read_results(out_dir)
     worst = read_endpoints(out_dir / "endpoints.rpt")
     if not worst:
-        fail("endpoints.rpt lists no path")
+        fail(f"{out_dir / 'endpoints.rpt'} lists no path")
     failing = read_endpoints(out_dir / "failing.rpt", allow_empty=results["worst slack"] >= 0)
     if results["worst slack"] < 0 and not failing:
-        fail("failing.rpt lists no path, but the worst slack is negative")
+        fail(f"{out_dir / 'failing.rpt'} lists no path, but the worst slack is negative")
 
     estimate = None
     latest = None
@@ -127,9 +118,9 @@ def main():
         if match:
             latest = match.groups()
     if estimate is None:
-        fail("synth.log has no FLOW-040 note on the clock")
+        fail(f"{out_dir / 'synth.log'} has no FLOW-040 note on the clock")
     if "missed" in estimate and latest is None:
-        fail("synth.log has no FLOW-046 note on the latest path")
+        fail(f"{out_dir / 'synth.log'} has no FLOW-046 note on the latest path")
 
     estimated_paths = []
     module = None
@@ -140,64 +131,108 @@ def main():
         match = re.match(r"Path from (\S+) to (\S+): .*, slack (-?[0-9.]+)$", line)
         if match:
             if module is None:
-                fail(f"estimate.rpt has a path outside a module: {line}")
+                fail(f"{out_dir / 'estimate.rpt'} has a path outside a module: {line}")
             estimated_paths.append((float(match.group(3)), module, match.group(1), match.group(2)))
     if not estimated_paths:
-        fail("estimate.rpt lists no path")
+        fail(f"{out_dir / 'estimate.rpt'} lists no path")
 
-    flat = read_cells(out_dir / "cells.rpt", macro_patterns)
-    if len(flat) != 1:
-        fail("cells.rpt of the flat run holds more than one module")
-    macros = next(iter(flat.values()))["macros"]
+    modules = read_cells(out_dir / "cells.rpt", macro_patterns)
+    whole = modules.get("design hierarchy")
+    if whole is None:
+        if len(modules) != 1:
+            fail(f"{out_dir / 'cells.rpt'} holds several modules and no design hierarchy")
+        whole = next(iter(modules.values()))
+    return {
+        "results": results,
+        "worst": worst,
+        "failing": failing,
+        "estimate": estimate,
+        "latest": latest,
+        "estimated_paths": estimated_paths,
+        "modules": modules,
+        "macros": whole["macros"],
+        "wall": read_wall(out_dir / "wall_seconds"),
+    }
+
+
+def print_run(run):
+    results = run["results"]
+    macros = run["macros"]
     macro_count = sum(count for count, _ in macros.values())
     macro_area = sum(area for _, area in macros.values())
-    wall = read_wall(out_dir / "wall_seconds")
-
     print(f"worst setup slack  {results['worst slack']:.1f} ps (ideal clock, wires before repair)")
-    print(f"failing endpoints  {len(failing)}")
-    print(f"layout estimate    {estimate}")
-    if latest:
-        print(f"latest path        {latest[0]} -> {latest[1]}")
+    print(f"failing endpoints  {len(run['failing'])}")
+    print(f"layout estimate    {run['estimate']}")
+    if run["latest"]:
+        print(f"latest path        {run['latest'][0]} -> {run['latest'][1]}")
     print(f"cells              {int(results['cells'])} ({int(results['registers'])} registers)")
     print(f"area               {results['area']:.1f} um2, "
           f"{results['area'] - macro_area:.1f} um2 without the macros")
     print(f"macros             {macro_count}, {macro_area:.1f} um2")
     for name, (count, area) in sorted(macros.items()):
         print(f"  {count:5d} x {name:20s} {area:10.1f} um2")
-    print(f"run time           {wall} s wall, {results['cpu']:.0f} s cpu")
+    print(f"run time           {run['wall']} s wall, {results['cpu']:.0f} s cpu")
+
+
+def print_paths(run):
+    print("worst paths:")
+    for endpoint, slack, start in run["worst"][:10]:
+        print(f"  {slack:9.1f} ps  {start} -> {endpoint}")
+    if run["failing"]:
+        groups = group_paths(run["failing"])
+        print(f"worst path groups ({len(groups)} in all, endpoints and worst slack):")
+        for (start, endpoint), (count, slack) in groups[:PATH_GROUPS]:
+            print(f"  {slack:9.1f} ps {count:6d}  {start} -> {endpoint}")
+    print("latest paths by the layout estimate, in the module named:")
+    for slack, module, start, endpoint in sorted(run["estimated_paths"])[:4]:
+        print(f"  {slack:9.1f} ps  {module}: {start} -> {endpoint}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out_dir", type=Path)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--macros", default="", help="patterns of macro cells")
+    parser.add_argument("--units", default="", help="modules kept in place in the second run")
+    options = parser.parse_args()
+    out_dir = options.out_dir
+    macro_patterns = options.macros.split()
+    units = options.units.split()
+
+    runs = [("flat", out_dir)]
+    if units:
+        runs.append(("units in place", out_dir / "units"))
+    for _, run_dir in runs:
+        if not (run_dir / f"{options.top}.v").is_file():
+            fail(f"{run_dir / options.top}.v is missing")
+
+    flat = read_run(out_dir, macro_patterns)
+    if len(flat["modules"]) != 1:
+        fail(f"{out_dir / 'cells.rpt'} of the flat run holds more than one module")
+    print(f"flat, netlist {out_dir / options.top}.v")
+    print_run(flat)
+    print_paths(flat)
 
     if units:
-        unit_modules = read_cells(out_dir / "units" / "cells.rpt", macro_patterns)
-        unit_results = read_results(out_dir / "units")
-        unit_wall = read_wall(out_dir / "units" / "wall_seconds")
+        kept = read_run(out_dir / "units", macro_patterns)
         totals = defaultdict(lambda: [0, 0.0, 0])
-        for name, module in unit_modules.items():
+        for name, module in kept["modules"].items():
             if name == "design hierarchy":
                 continue
             total = totals[base_module(name)]
             total[0] += module["cells"]
             total[1] += module["area"]
             total[2] += sum(count for count, _ in module["macros"].values())
-        missing = [unit for unit in units if unit not in totals]
+        missing = [unit for unit in units + [options.top] if unit not in totals]
         if missing:
             fail(f"units/cells.rpt has no module {', '.join(missing)}")
-        print(f"units, kept apart  {int(unit_results['cells'])} cells, {unit_results['area']:.1f} um2, "
-              f"{unit_wall} s wall")
+        print()
+        print(f"units in place, netlist {out_dir / 'units' / options.top}.v")
+        print_run(kept)
         print(f"  {'module':14s} {'cells':>8s} {'area um2':>10s} {'macros':>6s}")
         for name, (cells, area, count) in sorted(totals.items(), key=lambda item: -item[1][1]):
             print(f"  {name:14s} {cells:8d} {area:10.1f} {count:6d}")
-
-    print("worst paths:")
-    for endpoint, slack, start in worst[:10]:
-        print(f"  {slack:9.1f} ps  {start} -> {endpoint}")
-    if failing:
-        groups = group_paths(failing)
-        print(f"worst path groups ({len(groups)} in all, endpoints and worst slack):")
-        for (start, endpoint), (count, slack) in groups[:PATH_GROUPS]:
-            print(f"  {slack:9.1f} ps {count:6d}  {start} -> {endpoint}")
-    print("latest paths by the layout estimate, in the module named:")
-    for slack, module, start, endpoint in sorted(estimated_paths)[:4]:
-        print(f"  {slack:9.1f} ps  {module}: {start} -> {endpoint}")
+        print_paths(kept)
 
 
 if __name__ == "__main__":
