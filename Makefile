@@ -7,7 +7,7 @@ include formal/formal.mk
 .DEFAULT_GOAL := all
 
 # shipped builds: top, file list stem (rtl/STEM.f, rtl/STEM_syn.f), parameters and the units
-# whose area synthesis reports
+# that synthesis keeps in place for the layout and the proofs
 BUILDS ?= sar_ufd
 sar_ufd.units := sar_ingest sar_seq sar_graph sar_grow sar_uf sar_peel sar_commit sar_csr
 
@@ -47,17 +47,20 @@ synth: $(addprefix synth-,$(BUILDS))
 synth-%:
 	$(call synth_build,$*,$(call build_list,$*)_syn.f,$(call build_top,$*),$($*.params),$(call build_sdc,$*),$($*.units))
 
-# layout of the top for a release, outside CI
+# layout of the top for a release, outside CI, from the netlist that keeps the units
 pnr: synth-sar_ufd
-	$(call pnr_build,sar_ufd,sar_ufd,syn/config.mk,$(call build_sdc,sar_ufd))
+	$(call pnr_build,sar_ufd,sar_ufd,syn/config.mk,$(call build_sdc,sar_ufd),$(SYNTH_ROOT)/sar_ufd/units/sar_ufd.v,$(sar_ufd.units))
 
 # release checks of the netlists, outside CI
-.PHONY: eqcheck gate-sim
-eqcheck:
-	$(call eqcheck_build,sar_ufd,$(call build_list,sar_ufd)_syn.f,sar_ufd,$(sar_ufd.params),$(call build_sdc,sar_ufd),rst_n=0,build/pnr/sar_ufd/results/asap7/sar_ufd/base/6_final.v)
+.PHONY: equiv gate-sim gate-test
+equiv:
+	$(call equiv_build,sar_ufd,$(call build_list,sar_ufd)_syn.f,sar_ufd,$(sar_ufd.params),$(call build_sdc,sar_ufd),rst_n=0,$(sar_ufd.units),$(SYNTH_ROOT)/sar_ufd/units/sar_ufd.v,$(PNR_ROOT)/sar_ufd/results/asap7/sar_ufd/base/6_final.v)
 
 gate-sim:
-	$(call gate_sim,dv/gate/tb.f,tb_gate,$(SYNTH_ROOT)/sar_ufd/sar_ufd.v,$(GATE_ROOT)/sar_ufd/sim,1)
+	$(call gate_sim,dv/gate/tb.f,tb_gate,$(SYNTH_ROOT)/sar_ufd/units/sar_ufd.v,$(GATE_ROOT)/sar_ufd/sim,1)
+
+gate-test:
+	$(call gate_test,dv/gate/harness.f,sar_ufd,$(SYNTH_ROOT)/sar_ufd/units/sar_ufd.v,$(GATE_ROOT)/sar_ufd/harness,$(HARNESS_CXX),$(HARNESS_CFLAGS),dv/tests/cases/gate.list)
 
 coverage: top-coverage
 

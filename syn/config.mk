@@ -30,3 +30,18 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The units stay modules with their own ports in every step, so that each unit of the routed
+# netlist can be proven against its RTL.
+export OPENROAD_HIERARCHICAL = 1
+export PRE_FLOORPLAN_TCL = $(SAR_ROOT)/syn/keep_unit_outputs.tcl
+
+# rst_n is timed from the resize step on, which builds its tree. From clock tree synthesis on, the
+# constraints that each step writes hold its delays.
+export PRE_RESIZE_TCL = $(SAR_ROOT)/syn/reset_timing.tcl
+export PRE_DETAIL_PLACE_TCL = $(SAR_ROOT)/syn/reset_timing.tcl
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SAR_ROOT)/syn/reset_timing.tcl
+export PRE_CTS_TCL = $(SAR_ROOT)/syn/reset_timing.tcl
+
+# figures of the routed design, taken after the final extraction
+export POST_FINAL_REPORT_TCL = $(SAR_ROOT)/syn/layout_figures.tcl

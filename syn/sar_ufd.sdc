@@ -19,5 +19,5 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk $data_outputs
 set_output_delay -min [expr {-$io_min}] -clock clk $data_outputs
 
-# rst_n gets no input delay: it reaches every register unbuffered until placement builds its tree,
-# so a timing of it before then would only mislead
+# rst_n has no input delay here because it reaches every register unbuffered until placement
+# builds its tree. The layout adds the delays of rst_n from that step on (reset_timing.tcl).
