@@ -1,7 +1,3 @@
 +sar_ram_random
-rtl/ram/sim/sar_ram_model.sv
-rtl/ram/sim/fakeram7_128x64.sv
-rtl/ram/sim/fakeram7_256x32.sv
-rtl/ram/sim/fakeram7_64x21.sv
-rtl/ram/sim/fakeram7_64x28.sv
+-f dv/gate/macros.f
 dv/gate/tb_gate.sv
