@@ -81,3 +81,51 @@ cover points               31 of 31 hit             all
 ========================== ======================== ========
 
 The run takes about 7 minutes on eight cores.
+
+Gate-level simulation
+=====================
+
+Two release checks simulate the synthesized netlist of sar_ufd, in which the eight units are kept
+as modules with their RTL ports. They run outside CI, after ``make synth``, on
+``build/synth/sar_ufd/units/sar_ufd.v``, and a missing netlist fails them. Both use the kit's
+regular-threshold cell models without timing and the macros' simulation models.
+
+``make gate-sim`` runs the testbench ``dv/gate/tb_gate.sv`` in four states, so that every
+register of the netlist starts unknown. It holds rst_n low for 8 cycles and, from the first cycle
+after reset, fails on any unknown value of s_axis_tready, m_axis_tvalid, m_axis_tlast, pready or
+pslverr. It then reads the ID register, sends four runs of 40 rounds with the final flag on round
+39, and compares the 12 records with values worked out by hand from the specification.
+
+``make gate-test`` builds the C++ testbench of the top level on the netlist and runs the cases of
+``dv/tests/cases/gate.list``. This build has two states only. Every register, cell output and
+unknown macro read starts at a value drawn from the seed of the case, and the macros' contents are
+filled at random (``+sar_ram_random``). The scoreboard checks every record against the reference
+model, and the registers are read back at the end of the traffic. The netlist has no interface
+instances, so the module sar_corr_mon_gate fills instances of corr, carry and ctrl from the ports
+of sar_peel, sar_commit and sar_seq and passes them to sar_corr_mon. The incidence, recompute and
+carry checks then run on every window, as they do on the RTL. The cover module is not bound.
+
+========== ==== ========================================================================
+case       seed parameters
+========== ==== ========================================================================
+random     501  p=0.003, 12 windows, source gaps 0.1, sink ready 0.5, sink stalls of
+                1,000 cycles at 0.0002 a cycle, random macro contents
+========== ==== ========================================================================
+
+The results below were measured on the netlist that ``make synth`` writes for this release. A
+build with a planted fault, in which the monitor missed every
+correction edge whose lowest edge-reference bit was set, failed the incidence, recompute and carry
+checks in its first window.
+
+========================== ========= ===================================================
+check                      wall time result
+========================== ========= ===================================================
+gate-sim                   9 s       passes, every control output known from the first
+                                     cycle after reset, the 12 records match
+gate-test, build           33 s      four jobs, about 1.7 GB at its peak
+gate-test, random 501      202 s     passes, 20,470 cycles, 169 beats, 12 records,
+                                     12 windows checked, 371 correction edges
+========================== ========= ===================================================
+
+The netlist runs at about 110 cycles a second on a shared machine, so every window of this case
+takes about 15 seconds.
