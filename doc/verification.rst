@@ -75,8 +75,8 @@ Results
 ========================== ======================== ========
 measure                    result                   target
 ========================== ======================== ========
-lines                      2,530 of 2,568 (98.5%)   90%
-branches                   1,362 of 1,381 (98.6%)   90%
+lines                      2,533 of 2,571 (98.5%)   90%
+branches                   1,345 of 1,364 (98.6%)   90%
 cover points               31 of 31 hit             all
 ========================== ======================== ========
 

@@ -42,9 +42,38 @@ points, the formal proofs, the mutants and the design review.
 
 `make ci` runs every check that CI runs: lint, unit and top-level tests, elaboration, coverage,
 formal proofs and mutants. `make lint test elab` is the shorter loop. `make top-perf` runs the
-2,000-window performance runs (about 25 minutes), `make synth` synthesizes the full design, and
-`make pnr` runs the layout flow at both corners (about 25 minutes, release only). Which tool runs each step, and their versions,
-are in `tools/README.rst`.
+2,000-window performance runs (about 25 minutes). The release checks run outside CI:
+`make synth` synthesizes the full design, `make pnr` lays it out at both corners (about 17
+minutes), `make equiv` proves the synthesized and routed netlists equal to the RTL unit by unit
+(about 45 minutes), and `make gate-sim` and `make gate-test` simulate the synthesized netlist.
+Which tool runs each step, and their versions, are in `tools/README.rst`.
+
+## Release 1.0
+
+Synthesis writes two netlists. The flat netlist gives the timing of the full-size design. The
+release netlist keeps the eight units as modules with the ports of their RTL, and it is the one
+that is laid out, proved and simulated at gate level. The design is past 40,000 cells, so the
+equivalence check takes it unit by unit: each unit of a netlist is proved against its own RTL, and
+the top against an RTL top whose units are black boxes, so that its wiring is compared at the
+units' pins. A proof of the whole flat netlist had ended without an answer. The unit route was
+taken over a layout at reduced sizes because it proves the full-size design that is laid out,
+and the layout keeps the unit modules and ports, so the routed netlist is proved the same way.
+
+| check | netlist | result | make target |
+|---|---|---|---|
+| synthesis timing, slow corner | flat | no failing endpoint | `synth` |
+| synthesis timing, slow corner | units kept | 27 failing endpoints before buffering, see known issues | `synth` |
+| layout: routing, DRC, setup and hold at both corners | units kept | met | `pnr` |
+| equivalence, 8 units and the top | units kept, synthesized | proved | `equiv` |
+| equivalence, 8 units and the top | units kept, routed | proved | `equiv` |
+| from unknown values, control outputs known after reset, 12 records | units kept, synthesized | passes | `gate-sim` |
+| top-level test against the model, incidence check, backpressure | units kept, synthesized | passes | `gate-test` |
+| gate-level simulation of the routed netlist | routed | not run | none |
+| top-level tests, coverage, formal, mutants | RTL | pass in CI | `ci` |
+
+The release figures below were measured on commit 7a64572 in a fresh clone. The commits after it
+change documents and the gate-level file lists only, and `make gate-sim` and `make gate-test` were
+run again on them with the same results.
 
 ## Measured results
 
@@ -56,36 +85,48 @@ are in `tools/README.rst`.
 | median latency at 0.1% | 570 cycles | none | `top-perf` |
 | windows at 1% matching the model or flagged failed | 2,000 of 2,000 | all | `top-perf` |
 | failed fraction at 1% (nearly all on the edge store) | 0.74 | reported | `top-perf` |
-| line coverage of the RTL by the top-level tests | 98.5% (2,530 of 2,568) | 90% | `coverage` |
-| branch coverage of the RTL by the top-level tests | 98.6% (1,362 of 1,381) | 90% | `coverage` |
+| line coverage of the RTL by the top-level tests | 98.5% (2,533 of 2,571) | 90% | `coverage` |
+| branch coverage of the RTL by the top-level tests | 98.6% (1,345 of 1,364) | 90% | `coverage` |
 | test-plan cover points hit | 31 of 31 | all | `coverage` |
-| worst setup slack in synthesis, slow corner, 1,739 ps clock, ideal clock before buffering | -1.1 ps on one endpoint | 0 ps or more | `synth` |
-| layout estimate of synthesis at 1,739 ps | met with 17 ps to spare | met | `synth` |
-| cells and area | 228,998 cells, 48,038 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
-| layout, slow corner (WC): worst setup slack after routing | +182.8 ps | 0 ps or more | `pnr` |
-| layout, fast corner (BC): worst hold slack after routing | +14.0 ps | 0 ps or more | `pnr` |
-| layout: router DRC violations, antenna violations | 0, 0 | 0 | `pnr` |
-| layout: die area, utilization | 126,073 um2, 42% | none | `pnr` |
+| worst setup slack in synthesis, flat, slow corner, ideal clock before buffering | +59.0 ps (input `s_axis_tdata[97]` to `u_ingest.beat_next_q`) | 0 ps or more | `synth` |
+| failing endpoints in synthesis, flat | 0 | 0 | `synth` |
+| worst setup slack inside a unit, flat | +141.9 ps (`sar_uf` slot vertex to slot state) | 0 ps or more | `synth` |
+| layout estimate of synthesis, flat and units kept | met by 10 ps and 5 ps | met | `synth` |
+| cells and area, units kept | 242,531 cells, 49,277 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
+| layout: worst setup slack, WC and BC | +87.3 ps, +529.3 ps | 0 ps or more | `pnr` |
+| layout: worst hold slack, WC and BC | +58.6 ps, +10.4 ps | 0 ps or more | `pnr` |
+| layout: rst_n setup slack, WC and BC | +95.4 ps, +529.3 ps | 0 ps or more | `pnr` |
+| layout: rst_n hold slack, WC and BC | +138.3 ps, +45.5 ps | 0 ps or more | `pnr` |
+| layout: ports with a minimum and a maximum delay | 478 of 478 | all | `pnr` |
+| layout: router DRC, antenna violations, unrouted nets | 0, 0, 0 | 0 | `pnr` |
+| layout: die area, utilization | 129,204 um2, 42.3% | none | `pnr` |
+| equivalence proofs passed, synthesized and routed | 9 of 9, 9 of 9 | all | `equiv` |
+| gate-level test at 0.3%: windows checked against the model | 12 of 12 | all | `gate-test` |
 
 ## Known issues
 
 Each line is a check that fails or was not run, a missed target, a feature not yet built, or a
 weakness found by reasoning.
 
-- `make eqcheck` has not proved the synthesized or the routed netlist equal to the RTL. A run of
-  900 s ended without an answer with 2,582 registers unpaired, and a run with the reset named was
-  stopped early. The unit-by-unit route was not tried. The synthesized netlist passes
-  `make gate-sim` (started from unknown values, every control output known after reset, 12
-  records matching hand-computed values).
-- Synthesis misses the clock by 1.1 ps on one endpoint (growth spread `head_valid_q` to a lane's
-  `insert_count_q`), timed with an ideal clock before buffering, after two rounds of RTL fixes
-  that took the design from -429.8 ps. The best synthesis figure was +10.7 ps with no failing
-  endpoint; small RTL edits since moved it by about 12 ps. The layout estimate meets the clock
-  with 17 ps to spare, and the routed design meets it at both corners.
-- The root-table proofs are bounded (depth 14 for the partition checks, 27 and 28 for progress and
-  control) at 8 vertices, 2 lanes and a 4-entry forwarding buffer, and the partition checks start
-  from zeroed flops. The unite bound of 18 cycles holds only within that depth, and peel-phase
-  operations are not reached by the proofs.
+- In the synthesis of the release netlist, where the units are kept in place, 27 endpoints of
+  `sar_uf` (`u_commit.root_b_q` to `u_buffer.rec_q` and `rsp_q`) miss the clock by up to 56.5 ps,
+  timed with an ideal clock before buffering. The layout estimate meets the clock by 5 ps, the
+  routed design meets it at both corners, and the flat run meets these paths by more than 140 ps.
+  They were not mended in the RTL for this release.
+- Hold slack at the fast corner is +10.4 ps after the layout's hold repair, a thin margin.
+- The root-table data proofs (root, merge, flags) are bounded at depth 16 at 8 vertices and
+  2 lanes. The depth that covers every hazard cover plus the unite bound of 18 cycles is 32 for
+  the partition tasks and 37 for the lifecycle tasks, and two attempts (abc bmc3, then smtbmc
+  with bitwuzla, 900 s each) reached only 15 to 17. The stale-root cover is reached at step 14
+  only with 2 contexts per lane, which no data task reaches. The compression write queued at an
+  abort (step 18) and the claim that races a find below the root (step 19) lie beyond the depth
+  and are checked in simulation only. No data task is proved by induction.
+- The equivalence proofs take an x of the RTL, such as a read past the end of an array, as any
+  value, so what the netlist does there is not checked. A unit input that the unit's netlist never
+  reads is tied to zero at the top in both designs of the top's proof, which the unit's own proof
+  justifies.
+- The routed netlist has not been simulated. The gate-level test runs one seed of 12 windows at
+  0.3% in two states, with no failed window, no reset in mid-stream and no register write.
 - A window with more than 512 defects always overflows the boundary-edge store during seeding
   first, so a record with cause defect store and the CNT_FAIL_DEFECT counter are never seen at the
   ports. The defect-store overflow logic is exercised only through that path.
@@ -98,5 +139,5 @@ weakness found by reasoning.
   rest is left to the harness's own table check on the monitored correction.
 - Mutant m09 is waived: the proof of its equivalence leaves the six partitions of the unreset
   timestamp ages open.
-- At 1% noise 74% of windows fail on the boundary-edge store, as the specification expects for
-  a store of 1,024 entries. Those windows carry no correction.
+- At 1% noise about three quarters of windows fail on the boundary-edge store, as the
+  specification expects for a store of 1,024 entries. Those windows carry no correction.
