@@ -45,7 +45,7 @@ formal proofs and mutants. `make lint test elab` is the shorter loop. `make top-
 2,000-window performance runs (about 25 minutes). The release checks run outside CI:
 `make synth` synthesizes the full design, `make pnr` lays it out at both corners (about 17
 minutes), `make equiv` proves the synthesized and routed netlists equal to the RTL unit by unit
-(about 45 minutes), and `make gate-sim` and `make gate-test` simulate the synthesized netlist.
+(about 50 minutes), and `make gate-sim` and `make gate-test` simulate the synthesized netlist.
 Which tool runs each step, and their versions, are in `tools/README.rst`.
 
 ## Release 1.0
@@ -125,6 +125,9 @@ weakness found by reasoning.
   value, so what the netlist does there is not checked. A unit input that the unit's netlist never
   reads is tied to zero at the top in both designs of the top's proof, which the unit's own proof
   justifies.
+- The proof of `sar_grow` needs its two-step route through a netlist of its own synthesis and
+  takes 15 to 25 minutes for each netlist. A routed run beside the CI checks used up the search
+  share of its second step with no answer (exit 2), and the same proof passed when run alone.
 - The routed netlist has not been simulated. The gate-level test runs one seed of 12 windows at
   0.3% in two states, with no failed window, no reset in mid-stream and no register write.
 - A window with more than 512 defects always overflows the boundary-edge store during seeding
