@@ -43,7 +43,6 @@ def main():
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--top", required=True)
     parser.add_argument("--sdc", required=True)
-    parser.add_argument("--boxes", help="ports of the black boxes, by default REFERENCE.boxes")
     parser.add_argument("--hints", action="append", default=[], help="a folder of stages")
     parser.add_argument("--reset", required=True, help="reset input and its active level, NAME=0|1")
     parser.add_argument("--libs", required=True, help="libraries, separated by spaces")
@@ -64,7 +63,7 @@ def main():
         if "stop" in kinds:
             sys.exit(f"{args.reference}.findings: the reference was not written")
         golden_x = "dont_care" if kinds & DONT_CARE_KINDS else "free"
-        boxes = args.boxes or args.reference + ".boxes"
+        boxes = args.reference + ".boxes"
         golden = [args.reference, boxes]
         candidate = [args.netlist, boxes]
     reset_name, reset_level = args.reset.split("=")
