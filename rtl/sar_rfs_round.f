@@ -1,0 +1,1 @@
+rtl/rfs/sar_rfs_round.sv
