@@ -1,1 +1,3 @@
+rtl/rfs/sar_rfs_round_pending.sv
+rtl/rfs/sar_rfs_round_queue.sv
 rtl/rfs/sar_rfs_round.sv

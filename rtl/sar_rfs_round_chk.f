@@ -1,0 +1,2 @@
+rtl/rfs/bind/sar_rfs_round_chk.sv
+rtl/rfs/bind/sar_rfs_round_bind.sv
