@@ -1,0 +1,2 @@
+rtl/rfs/bind/sar_rfs_frame_chk.sv
+rtl/rfs/bind/sar_rfs_frame_bind.sv
