@@ -1,0 +1,2 @@
+rtl/rfs/bind/sar_rfs_core_chk.sv
+rtl/rfs/bind/sar_rfs_core_bind.sv
