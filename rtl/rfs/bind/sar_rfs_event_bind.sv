@@ -1,0 +1,20 @@
+bind sar_rfs_event sar_rfs_event_chk u_event_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(events.push),
+    .port(events.port),
+    .event_time(events.event_time),
+    .flush(events.flush),
+    .timer(events.timer),
+    .full(events.full),
+    .empty(events.empty),
+    .events(counters.events),
+    .ev_valid(ev_valid),
+    .ev_mask(ev_mask),
+    .ev_code(ev_code),
+    .entry_time(entry_time_q),
+    .head(head_q),
+    .tail(tail_q),
+    .count(count_q),
+    .release_event(release_event)
+);

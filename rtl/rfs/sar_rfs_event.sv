@@ -1,0 +1,114 @@
+module sar_rfs_event
+  import sar_rfs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    sar_rfs_evq_if.queue events,
+    sar_rfs_cnt_if.event_queue counters,
+
+    output logic [          Ports-1:0] ev_valid,
+    output logic [Ports*MaskWidth-1:0] ev_mask,
+    output logic [Ports*CodeWidth-1:0] ev_code
+);
+
+  localparam int unsigned SlotWidth = $clog2(PortDepth);
+  localparam int unsigned CountWidth = $clog2(PortDepth + 1);
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  // queue entries, data only
+  time_t entry_time_q[Ports][PortDepth];
+  logic [MaskWidth-1:0] entry_mask_q[Ports][PortDepth];
+  logic [CodeWidth-1:0] entry_code_q[Ports][PortDepth];
+
+  slot_t head_q[Ports];
+  slot_t tail_q[Ports];
+  count_t count_q[Ports];
+
+  time_t release_time;
+  time_t head_time[Ports];
+  logic [Ports-1:0] push;
+  logic [Ports-1:0] held;
+  logic [Ports-1:0] release_event;
+  logic [EventCountWidth-1:0] release_count;
+  logic [EventCountWidth-1:0] event_count_q;
+
+  // An entry is released at the end of the cycle before its time, so that the registered output
+  // shows it in the cycle whose timer value equals its time. A push always lies at least Lead
+  // cycles ahead, so a new entry never needs to bypass the queue.
+  assign release_time = events.timer + 1'b1;
+
+  for (genvar p = 0; p < Ports; p++) begin : g_port
+    assign push[p] = events.push && events.port == PortWidth'(p) && !events.flush;
+    assign held[p] = count_q[p] != '0;
+    assign head_time[p] = entry_time_q[p][head_q[p]];
+    assign release_event[p] = held[p] && head_time[p] == release_time && !events.flush;
+
+    always_ff @(posedge clk) begin
+      if (push[p]) begin
+        entry_time_q[p][tail_q[p]] <= events.event_time;
+        entry_mask_q[p][tail_q[p]] <= events.mask;
+        entry_code_q[p][tail_q[p]] <= events.code;
+      end
+    end
+
+    // pointers and fill level
+    always_ff @(posedge clk) begin
+      if (!rst_n || events.flush) begin
+        head_q[p]  <= '0;
+        tail_q[p]  <= '0;
+        count_q[p] <= '0;
+      end else begin
+        if (push[p]) begin
+          tail_q[p] <= tail_q[p] + 1'b1;
+        end
+        if (release_event[p]) begin
+          head_q[p] <= head_q[p] + 1'b1;
+        end
+        if (push[p] && !release_event[p]) begin
+          count_q[p] <= count_q[p] + 1'b1;
+        end else if (release_event[p] && !push[p]) begin
+          count_q[p] <= count_q[p] - 1'b1;
+        end
+      end
+    end
+
+    // output register, zero while not valid
+    always_ff @(posedge clk) begin
+      if (!rst_n || !release_event[p]) begin
+        ev_valid[p] <= 1'b0;
+        ev_mask[MaskWidth*p+:MaskWidth] <= '0;
+        ev_code[CodeWidth*p+:CodeWidth] <= '0;
+      end else begin
+        ev_valid[p] <= 1'b1;
+        ev_mask[MaskWidth*p+:MaskWidth] <= entry_mask_q[p][head_q[p]];
+        ev_code[CodeWidth*p+:CodeWidth] <= entry_code_q[p][head_q[p]];
+      end
+    end
+
+    assign events.full[p] = count_q[p] == count_t'(PortDepth);
+  end
+
+  assign events.empty = held == '0;
+
+  // events on the ports, counted in the cycle they show
+  always_comb begin
+    release_count = '0;
+    for (int unsigned p = 0; p < Ports; p++) begin
+      release_count = release_count + EventCountWidth'(release_event[p]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_count_q <= '0;
+    end else begin
+      event_count_q <= release_count;
+    end
+  end
+
+  assign counters.events = event_count_q;
+
+endmodule
