@@ -1,1 +1,2 @@
+rtl/rfs/sar_rfs_csr_counter.sv
 rtl/rfs/sar_rfs_csr.sv
