@@ -29,3 +29,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_peel_ctx.sv" -match "*'link_missing'
 
 // the peeler tags an incident query with its context number only
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sar_vtx_if.sv" -match "*'rsp_tag'*"
+
+// sequencer constants and lattice functions, each unit uses a part of them
+lint_off -rule UNUSEDPARAM -file "*rtl/rfs/sar_rfs_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rfs/sar_rfs_pkg.sv"
+
+// the sequencer ignores APB protection and the decoders' tlast, as the interface states
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rfs/sar_rfs.sv" -match "*'pprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rfs/sar_rfs.sv" -match "*'s_rec_?_tlast'*"

@@ -6,7 +6,8 @@ The top level, sar_rfs, has one clock, one synchronous active-low reset, an AXI4
 IQ results, two AXI4-Stream masters of round beats and two AXI4-Stream slaves of records for the
 two Sarissa-UFD decoders of the patch, 16 event ports, a trigger input, an interrupt and an APB4
 slave. Every port is registered or sampled on the rising edge of clk, except the three tready
-outputs, which equal rst_n. Behaviour and timing are in the Sarissa-RFS specification.
+outputs, which equal rst_n, and pready, pslverr and prdata, which answer the access of the same
+cycle. Behaviour and timing are in the Sarissa-RFS specification.
 
 Ports
 =====
@@ -132,8 +133,8 @@ APB
 ===
 
 The slave implements APB4. pready is low while rst_n is low. A register access completes in its
-first access cycle. A read of the program or table window completes in its second access cycle
-(pready low in the first). paddr[1:0] and pprot are ignored. A register write updates the bytes
+first access cycle. A read of a mapped program or table window address completes in its second
+access cycle (pready low in the first), also when it ends with pslverr. paddr[1:0] and pprot are ignored. A register write updates the bytes
 whose pstrb bit is set. A write to a window must have all four strobes set. An access completes
 with pslverr high and changes nothing when it addresses no register, writes a read-only register,
 writes a window with a strobe clear, reaches the program or group window while the core is not
@@ -218,6 +219,13 @@ start written in the cycle the drain ends                   the state in the wri
 armed trig_in while RUNNING or DRAINING                     ignored; a trig_in still high when
                                                             the core is STOPPED starts it
 APB start and trig_in start in one cycle                    one start
+trig_in start in the first access cycle of a program-window the access completes normally and the
+access                                                      first instruction issues in cycle
+                                                            s + 3
+STOP written in a cycle in which an instruction could       the stop wins, the instruction does
+issue                                                       not issue and is the PC of the halt
+STOP written in the last DRAINING cycle                     cause stop, DONE is not set
+halt in the cycle CLEAR_ERRORS is written                   the halt's cause is kept
 STOP written while STOPPED                                  no effect, no error
 result and consume of one qubit in one cycle                fresh with the new bit; the consume
                                                             read the old bit

@@ -344,11 +344,11 @@ cycle r:
 A round counts as sent when it closes (enqueued or dropped) while its type's uncounted flag is
 clear and it is not dropped. A dropped round sets the uncounted flag at the end of its close cycle.
 The flag is cleared at the end of the cycle in which a final round of the type closes, and by a
-start. The rounds of a run from a dropped one to its end therefore never count, because the decoder
+start. A dropped final round therefore leaves the flag clear. The rounds of a run from a dropped one to its end therefore never count, because the decoder
 drops them while it resyncs.
 
 The frame is current in cycle c when, in cycle c - 1, rounds covered equal rounds sent for both
-types. Frame contents, rounds covered and frame-invalid are seen from the cycle after the record;
+types. It is not current in the first cycle after reset. Frame contents, rounds covered and frame-invalid are seen from the cycle after the record;
 frame-current, from the record in cycle r, in cycle r + FrameLatency.
 
 FRAME CLEAR (issued in cycle e) and CTRL.FRAME_CLEAR (written in cycle e) zero both frames, clear

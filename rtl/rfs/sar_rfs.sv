@@ -49,10 +49,25 @@ module sar_rfs
   sar_rfs_grp_if groups ();
   sar_rfs_cnt_if counters ();
 
+  logic                       syn_x_valid;
+  logic                       syn_z_valid;
+  logic [          Ports-1:0] event_valid;
+  logic [Ports*MaskWidth-1:0] event_mask;
+  logic [Ports*CodeWidth-1:0] event_code;
+  logic                       irq_raw;
+
   // the streams that the block only reads take a beat in every cycle out of reset
   assign s_iq_tready = rst_n;
   assign s_rec_x_tready = rst_n;
   assign s_rec_z_tready = rst_n;
+
+  // registered outputs are forced low from the first cycle of a reset, before its edge
+  assign m_syn_x_tvalid = syn_x_valid && rst_n;
+  assign m_syn_z_tvalid = syn_z_valid && rst_n;
+  assign ev_valid = event_valid & {Ports{rst_n}};
+  assign ev_mask = event_mask & {(Ports * MaskWidth){rst_n}};
+  assign ev_code = event_code & {(Ports * CodeWidth){rst_n}};
+  assign irq = irq_raw && rst_n;
 
   sar_rfs_disc u_disc (
       .clk        (clk),
@@ -80,10 +95,10 @@ module sar_rfs
       .pending       (pending),
       .sent          (sent),
       .counters      (counters),
-      .m_syn_x_tvalid(m_syn_x_tvalid),
+      .m_syn_x_tvalid(syn_x_valid),
       .m_syn_x_tready(m_syn_x_tready),
       .m_syn_x_tdata (m_syn_x_tdata),
-      .m_syn_z_tvalid(m_syn_z_tvalid),
+      .m_syn_z_tvalid(syn_z_valid),
       .m_syn_z_tready(m_syn_z_tready),
       .m_syn_z_tdata (m_syn_z_tdata)
   );
@@ -118,9 +133,9 @@ module sar_rfs
       .rst_n   (rst_n),
       .events  (events),
       .counters(counters),
-      .ev_valid(ev_valid),
-      .ev_mask (ev_mask),
-      .ev_code (ev_code)
+      .ev_valid(event_valid),
+      .ev_mask (event_mask),
+      .ev_code (event_code)
   );
 
   sar_rfs_csr u_csr (
@@ -135,7 +150,7 @@ module sar_rfs
       .prdata     (prdata),
       .pready     (pready),
       .pslverr    (pslverr),
-      .irq        (irq),
+      .irq        (irq_raw),
       .ctl        (ctl),
       .program_win(program_win),
       .table_win  (table_win),

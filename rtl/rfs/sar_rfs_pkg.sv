@@ -97,7 +97,7 @@ package sar_rfs_pkg;
   localparam logic [ApbAddrWidth-1:0] RegTable = 16'h1000;
   localparam logic [ApbAddrWidth-1:0] RegProgram = 16'h8000;
   localparam int unsigned FrameWords = 6;
-  localparam int unsigned GroupStride = 16'h0040;
+  localparam int unsigned GroupStride = 'h40;
 
   // control bits
   localparam int unsigned CtrlStart = 0;
