@@ -1,0 +1,2 @@
+-f rtl/sar_rfs_common.f
+dv/unit/rfs_lattice/tb_rfs_lattice.sv
