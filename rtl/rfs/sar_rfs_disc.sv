@@ -17,19 +17,49 @@ module sar_rfs_disc
   localparam int unsigned ILsb = 32;
   localparam int unsigned QLsb = 48;
 
-  // A sample splits into a signed high byte and an unsigned low byte. The low byte is below 2^8,
-  // so its product with a weight fits the partial width as well.
-  localparam int unsigned ByteWidth = 8;
-  localparam int unsigned PartialWidth = WeightWidth + ByteWidth;
-  localparam int unsigned ProductWidth = WeightWidth + SampleWidth;
-  localparam int unsigned SumWidth = ProductWidth + 2;
+  // The products, their sum and the difference from the threshold are all kept to this width, so
+  // that the carry-save vectors stay exact when they are added modulo 2^SumWidth.
+  localparam int unsigned SumWidth = WeightWidth + SampleWidth + 2;
+  localparam int unsigned Rows = SampleWidth + 1;
+  localparam int unsigned Vectors = 3 * Rows - 4;
 
   typedef logic signed [SampleWidth-1:0] sample_t;
   typedef logic signed [WeightWidth-1:0] weight_t;
   typedef logic signed [ThresholdWidth-1:0] threshold_t;
-  typedef logic signed [PartialWidth-1:0] partial_t;
-  typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
+
+  typedef struct packed {
+    sum_t sum;
+    sum_t carry;
+  } save_t;
+
+  // one row of 3:2 compressors
+  function automatic save_t compress(sum_t a, sum_t b, sum_t c);
+    compress.sum   = a ^ b ^ c;
+    compress.carry = ((a & b) | (a & c) | (b & c)) <<< 1;
+  endfunction
+
+  // The rows are the weight ANDed with each sample bit. The sign bit weighs -2^15, so its row is
+  // inverted and the one that completes the negation is added as a row of its own. Each compressor
+  // takes the three oldest vectors and appends its sum and carry. In this order the 17 rows reduce
+  // to two vectors in six levels.
+  function automatic save_t multiply(weight_t weight, sample_t sample);
+    sum_t  vectors[Vectors];
+    save_t level;
+
+    for (int unsigned j = 0; j < SampleWidth; j++) begin
+      vectors[j] = {SumWidth{sample[j]}} & (SumWidth'(weight) <<< j);
+    end
+    vectors[SampleWidth-1] = ~vectors[SampleWidth-1];
+    vectors[SampleWidth]   = SumWidth'(1);
+
+    for (int unsigned k = 0; k < Rows - 2; k++) begin
+      level = compress(vectors[3*k], vectors[3*k+1], vectors[3*k+2]);
+      vectors[Rows+2*k] = level.sum;
+      vectors[Rows+2*k+1] = level.carry;
+    end
+    return '{sum: vectors[Vectors-2], carry: vectors[Vectors-1]};
+  endfunction
 
   sar_ram_if #(
       .WIDTH(32),
@@ -66,33 +96,24 @@ module sar_rfs_disc
   // partial product stage
   logic partial_valid_q;
   qubit_t partial_qubit_q;
-  partial_t partial_i_high_q;
-  partial_t partial_i_low_q;
-  partial_t partial_q_high_q;
-  partial_t partial_q_low_q;
+  save_t partial_i_q;
+  save_t partial_q_q;
   threshold_t partial_threshold_q;
 
   // product stage
   logic product_valid_q;
   qubit_t product_qubit_q;
-  product_t product_i_q;
-  product_t product_q_q;
-  threshold_t product_threshold_q;
+  save_t product_difference_q;
 
   // result stage
   logic result_valid_q;
   qubit_t result_qubit_q;
   logic result_bit_q;
 
-  logic signed [ByteWidth:0] i_high;
-  logic signed [ByteWidth:0] i_low;
-  logic signed [ByteWidth:0] q_high;
-  logic signed [ByteWidth:0] q_low;
-  sum_t sum_i;
-  sum_t sum_q;
-  sum_t sum_threshold;
-  sum_t save_sum;
-  sum_t save_carry;
+  save_t save_products;
+  save_t save_threshold;
+  save_t save_mixed;
+  save_t save_difference;
   sum_t difference;
   logic unused;
 
@@ -186,11 +207,6 @@ module sar_rfs_disc
   end
 
   // partial product stage
-  assign i_high = (ByteWidth + 1)'(operand_i_q >>> ByteWidth);
-  assign i_low  = {1'b0, operand_i_q[ByteWidth-1:0]};
-  assign q_high = (ByteWidth + 1)'(operand_q_q >>> ByteWidth);
-  assign q_low  = {1'b0, operand_q_q[ByteWidth-1:0]};
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       partial_valid_q <= 1'b0;
@@ -201,12 +217,19 @@ module sar_rfs_disc
 
   always_ff @(posedge clk) begin
     partial_qubit_q <= operand_qubit_q;
-    partial_i_high_q <= PartialWidth'(weight_i_q) * PartialWidth'(i_high);
-    partial_i_low_q <= PartialWidth'(weight_i_q) * PartialWidth'(i_low);
-    partial_q_high_q <= PartialWidth'(weight_q_q) * PartialWidth'(q_high);
-    partial_q_low_q <= PartialWidth'(weight_q_q) * PartialWidth'(q_low);
+    partial_i_q <= multiply(weight_i_q, operand_i_q);
+    partial_q_q <= multiply(weight_q_q, operand_q_q);
     partial_threshold_q <= operand_threshold_q;
   end
+
+  // The threshold joins the four product vectors as its inverse plus one. The carry-propagate
+  // adder is left to the result stage, because after the compressors it missed the clock here.
+  assign save_products = compress(partial_i_q.sum, partial_i_q.carry, partial_q_q.sum);
+  assign save_threshold = compress(
+      partial_q_q.carry, ~SumWidth'(partial_threshold_q), SumWidth'(1)
+  );
+  assign save_mixed = compress(save_products.sum, save_products.carry, save_threshold.sum);
+  assign save_difference = compress(save_mixed.sum, save_mixed.carry, save_threshold.carry);
 
   // product stage
   always_ff @(posedge clk) begin
@@ -219,19 +242,11 @@ module sar_rfs_disc
 
   always_ff @(posedge clk) begin
     product_qubit_q <= partial_qubit_q;
-    product_i_q <= (ProductWidth'(partial_i_high_q) <<< ByteWidth) + ProductWidth'(partial_i_low_q);
-    product_q_q <= (ProductWidth'(partial_q_high_q) <<< ByteWidth) + ProductWidth'(partial_q_low_q);
-    product_threshold_q <= partial_threshold_q;
+    product_difference_q <= save_difference;
   end
 
-  // The sum of the products less the threshold goes through one carry-save row and one adder, so
-  // that the compare does not chain a second carry path. The sign of the difference is the bit.
-  assign sum_i = SumWidth'(product_i_q);
-  assign sum_q = SumWidth'(product_q_q);
-  assign sum_threshold = ~SumWidth'(product_threshold_q);
-  assign save_sum = sum_i ^ sum_q ^ sum_threshold;
-  assign save_carry = ((sum_i & sum_q) | (sum_i & sum_threshold) | (sum_q & sum_threshold)) <<< 1;
-  assign difference = save_sum + save_carry + SumWidth'(1);
+  // the sign of the difference decides
+  assign difference = product_difference_q.sum + product_difference_q.carry;
 
   // result stage
   always_ff @(posedge clk) begin
