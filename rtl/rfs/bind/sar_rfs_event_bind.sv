@@ -16,5 +16,8 @@ bind sar_rfs_event sar_rfs_event_chk u_event_chk (
     .head(head_q),
     .tail(tail_q),
     .count(count_q),
-    .release_event(release_event)
+    .release_event(release_event),
+    .stage_valid(stage_valid_q),
+    .stage_port(stage_port_q),
+    .stage_time(stage_time_q)
 );
