@@ -110,6 +110,7 @@ module sar_rfs_csr
   logic irq_q;
 
   logic [StepWidth-1:0] step[Counters];
+  logic [StepWidth-1:0] step_q[Counters];
   logic [CounterWidth-1:0] count[Counters];
   logic [CounterWidth-1:0] counter_words[2**CounterIndexWidth];
 
@@ -322,6 +323,18 @@ module sar_rfs_csr
     step[CntFailed] = StepWidth'(counters.failed[TypeX]) + StepWidth'(counters.failed[TypeZ]);
   end
 
+  // The increments come late in their cycle from every unit, one of them straight from an input
+  // port, so they are registered before they reach the counters.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < Counters; i++) begin
+        step_q[i] <= '0;
+      end
+    end else begin
+      step_q <= step;
+    end
+  end
+
   for (genvar i = 0; i < Counters; i++) begin : g_counter
     sar_rfs_csr_counter #(
         .WIDTH(CounterWidth),
@@ -330,7 +343,7 @@ module sar_rfs_csr
         .clk  (clk),
         .rst_n(rst_n),
         .clear(counter_clear),
-        .step (step[i]),
+        .step (step_q[i]),
         .value(count[i])
     );
   end

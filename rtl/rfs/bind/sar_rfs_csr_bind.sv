@@ -24,6 +24,6 @@ bind sar_rfs_csr sar_rfs_csr_chk u_csr_chk (
     .irq_enable(irq_enable_q),
     .irq_status(irq_status_q),
     .irq_set(irq_set),
-    .step(step),
+    .step(step_q),
     .count(count)
 );

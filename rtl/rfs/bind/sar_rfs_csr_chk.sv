@@ -153,14 +153,24 @@ module sar_rfs_csr_chk
     assign value = count[i];
     assign sum = {1'b0, value} + (CounterWidth + 1)'(counter_step);
 
+    // past values are kept in registers of their own, because Verilator mixes up $past of a
+    // signal local to a generate block with the same signal of another iteration
+    logic [CounterWidth-1:0] value_q;
+    logic [CounterWidth-1:0] value_next_q;
+    logic value_check_q;
+
+    always_ff @(posedge clk) begin
+      value_check_q <= rst_n && !counter_clear;
+      value_q <= value;
+      value_next_q <= sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
+    end
+
     a_counter_step :
-    assert property (@(posedge clk) disable iff (!rst_n) !counter_clear |=> value == $past(
-        sum[CounterWidth] ? '1 : sum[CounterWidth-1:0]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) value_check_q |-> value == value_next_q)
     else $error("counter %0d is %h", i, value);
 
     a_counter_monotonic :
-    assert property (@(posedge clk) disable iff (!rst_n) !counter_clear |=> value >= $past(value))
+    assert property (@(posedge clk) disable iff (!rst_n) value_check_q |-> value >= value_q)
     else $error("counter %0d decreased without a clear", i);
 
     a_counter_saturated :
