@@ -27,6 +27,7 @@ module sar_rfs_core
   timer_t timer_q;
   pc_t pc_q;
   logic trig_q;
+  logic stop_q;
   logic done_q;
 
   // program state
@@ -40,7 +41,7 @@ module sar_rfs_core
 
   // cursor minus timer as high part, low part and a carry still to be added to the high part
   time_t distance_low_q;
-  distance_high_t distance_high_q;
+  distance_high_t distance_high;
   logic signed [1:0] distance_carry_q;
 
   // head of the instruction queue
@@ -103,23 +104,38 @@ module sar_rfs_core
   logic drain_end;
 
   logic [TimeWidth+1:0] low_sum;
-  logic [HighDelayWidth-1:0] wait_high;
+  typedef logic signed [HighDelayWidth+1:0] lower_t;
+  typedef logic signed [DistanceHighWidth-HighDelayWidth-1:0] upper_t;
+
+  logic [HighDelayWidth-1:0] lower_q;
+  upper_t upper_q;
+  upper_t upper_plus_q;
+  upper_t upper_minus_q;
+  lower_t lower_carried;
+  lower_t lower_with_wait;
+  lower_t lower_next;
+  logic signed [1:0] upper_carry;
+  logic upper_up;
+  logic upper_down;
   logic [RegisterWidth-1:0] register_next;
 
   assign stopped = state_q == StateStopped;
   assign running = state_q == StateRunning;
 
-  // start and stop
+  // A stop acts in the cycle after its write, so that the APB inputs do not reach the issue
+  // decision and the queue flush in the same cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       trig_q <= 1'b0;
+      stop_q <= 1'b0;
     end else begin
       trig_q <= trig_in;
+      stop_q <= ctl.stop;
     end
   end
 
   assign start  = stopped && (ctl.start || (trig_q && ctl.arm));
-  assign stop   = ctl.stop && !stopped;
+  assign stop   = stop_q && !stopped;
   assign active = running && head_valid && !stop;
 
   sar_rfs_core_fetch u_fetch (
@@ -153,10 +169,10 @@ module sar_rfs_core
   // Cursor minus timer is exact in the low part when the high part with its carry is 0 or -1.
   // Outside that window the cursor is at least 2^16 ahead (beyond the horizon for any 16-bit
   // delay) or at least 2^16 behind (early for any 16-bit delay), so the bounds decide exactly.
-  assign high_zero = distance_high_q == '0;
-  assign high_minus_one = distance_high_q == '1;
-  assign high_one = distance_high_q == distance_high_t'(1);
-  assign high_minus_two = distance_high_q == -distance_high_t'(2);
+  assign high_zero = distance_high == '0;
+  assign high_minus_one = distance_high == '1;
+  assign high_one = distance_high == distance_high_t'(1);
+  assign high_minus_two = distance_high == -distance_high_t'(2);
   assign carry_up = distance_carry_q == 2'sd1;
   assign carry_down = distance_carry_q == -2'sd1;
   assign carry_none = distance_carry_q == 2'sd0;
@@ -166,7 +182,7 @@ module sar_rfs_core
   assign near_minus = (carry_none && high_minus_one) || (carry_up && high_minus_two) ||
       (carry_down && high_zero);
   assign near = near_zero || near_minus;
-  assign negative = (distance_high_q < 0 && !(carry_up && high_minus_one)) ||
+  assign negative = (distance_high < 0 && !(carry_up && high_minus_one)) ||
       (carry_down && high_zero);
   assign distance = bound_t'($signed({near_minus, distance_low_q}));
 
@@ -304,8 +320,16 @@ module sar_rfs_core
     end
   end
 
-  // cursor, its distance to the timer, and the ports with an event at the cursor
-  assign wait_high = (issue && head.wait_op) ? head_delay_high : '0;
+  // The high part takes its carry and the upper delay of a WAIT in its lower 16 bits only. The
+  // carry out of those, -1, 0 or +1, picks the upper part or one of its two neighbours, which are
+  // kept in registers of their own, so no carry runs through all 33 bits in one cycle.
+  assign distance_high = {upper_q, lower_q};
+  assign lower_carried = $signed({2'b00, lower_q}) + lower_t'(distance_carry_q);
+  assign lower_with_wait = lower_carried + $signed({2'b00, head_delay_high});
+  assign lower_next = (issue && head.wait_op) ? lower_with_wait : lower_carried;
+  assign upper_carry = 2'(lower_next >>> HighDelayWidth);
+  assign upper_up = upper_carry == 2'sd1;
+  assign upper_down = upper_carry == -2'sd1;
   assign low_sum   = {2'b00, distance_low_q} + {2'b00, issue ? head_delay : time_t'(0)} - 1'b1;
 
   always_ff @(posedge clk) begin
@@ -314,15 +338,21 @@ module sar_rfs_core
       cursor_q <= '0;
       port_at_cursor_q <= '0;
       distance_low_q <= '0;
-      distance_high_q <= '0;
       distance_carry_q <= '0;
+      lower_q <= '0;
+      upper_q <= '0;
+      upper_plus_q <= upper_t'(1);
+      upper_minus_q <= '1;
     end else if (start) begin
       asap_q <= 1'b0;
       cursor_q <= '0;
       port_at_cursor_q <= '0;
       distance_low_q <= '0;
-      distance_high_q <= '0;
       distance_carry_q <= '0;
+      lower_q <= '0;
+      upper_q <= '0;
+      upper_plus_q <= upper_t'(1);
+      upper_minus_q <= '1;
     end else if (!stopped) begin
       if (issue) begin
         cursor_q <= head_time;
@@ -339,14 +369,25 @@ module sar_rfs_core
         end
       end
       if (issue && timed && adjust) begin
-        distance_low_q   <= time_t'(Lead - 1);
-        distance_high_q  <= '0;
+        distance_low_q <= time_t'(Lead - 1);
         distance_carry_q <= '0;
+        lower_q <= '0;
+        upper_q <= '0;
+        upper_plus_q <= upper_t'(1);
+        upper_minus_q <= '1;
       end else begin
         distance_low_q <= low_sum[TimeWidth-1:0];
         distance_carry_q <= low_sum[TimeWidth+:2];
-        distance_high_q <= distance_high_q + distance_high_t'(distance_carry_q) +
-            distance_high_t'(wait_high);
+        lower_q <= lower_next[HighDelayWidth-1:0];
+        if (upper_up) begin
+          upper_q <= upper_plus_q;
+          upper_plus_q <= upper_plus_q + 1'b1;
+          upper_minus_q <= upper_q;
+        end else if (upper_down) begin
+          upper_q <= upper_minus_q;
+          upper_plus_q <= upper_q;
+          upper_minus_q <= upper_minus_q - 1'b1;
+        end
       end
     end
   end
