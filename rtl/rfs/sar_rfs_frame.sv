@@ -56,36 +56,73 @@ module sar_rfs_frame
     end
   end
 
-  // round counts
+  // The counts take small steps from late inputs (a record's rounds from the port, a counted
+  // round, a clear). Each count keeps its upper part and that part plus one in registers, so a
+  // step only runs through a 6-bit adder whose carry picks one of the two.
+  localparam int unsigned LowWidth = RecordRoundsWidth;
+  localparam int unsigned UpperWidth = RoundCountWidth - LowWidth;
+
+  typedef logic [LowWidth-1:0] low_t;
+  typedef logic [UpperWidth-1:0] upper_t;
+  typedef logic [LowWidth:0] step_t;
+
   for (genvar t = 0; t < Types; t++) begin : g_type
     rounds_t rounds;
-    count_t covered_plus;
-    count_t sent_plus;
-    count_t sent_plus_one;
-    logic [RecordRoundsWidth:0] rounds_one;
-    count_t sent_next;
-    count_t cleared;
+    step_t sent_sum;
+    step_t covered_sum;
+    step_t cleared_sum;
+
+    low_t sent_low_q;
+    upper_t sent_upper_q;
+    upper_t sent_upper_next_q;
+    low_t covered_low_q;
+    upper_t covered_upper_q;
+    upper_t covered_upper_next_q;
 
     assign rounds = record_valid[t] ? record[t][RecordRoundsLsb+:RecordRoundsWidth] : '0;
     assign failed[t] = record_valid[t] && record[t][RecordFailedBit];
 
-    // sums for a clear are formed ahead of the late counted and clear selects
-    assign covered_plus = covered_q[t] + count_t'(rounds);
-    assign sent_plus = sent_q[t] + count_t'(rounds);
-    assign rounds_one = {1'b0, rounds} + 1'b1;
-    assign sent_plus_one = sent_q[t] + count_t'(rounds_one);
-    assign sent_next = sent.counted[t] ? sent_q[t] + 1'b1 : sent_q[t];
-    assign cleared = sent.counted[t] ? sent_plus_one : sent_plus;
+    assign sent_sum = {1'b0, sent_low_q} + step_t'(sent.counted[t]);
+    assign covered_sum = {1'b0, covered_low_q} + step_t'(rounds);
+    assign cleared_sum = {1'b0, sent_low_q} + step_t'(rounds) + step_t'(sent.counted[t]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        sent_q[t] <= '0;
-        covered_q[t] <= '0;
+        sent_low_q <= '0;
+        sent_upper_q <= '0;
+        sent_upper_next_q <= upper_t'(1);
+        covered_low_q <= '0;
+        covered_upper_q <= '0;
+        covered_upper_next_q <= upper_t'(1);
       end else begin
-        sent_q[t] <= sent_next;
-        covered_q[t] <= clear ? cleared : covered_plus;
+        sent_low_q <= sent_sum[LowWidth-1:0];
+        if (sent_sum[LowWidth]) begin
+          sent_upper_q <= sent_upper_next_q;
+          sent_upper_next_q <= sent_upper_next_q + 1'b1;
+        end
+
+        // a clear sets covered to sent and its step, then adds the record of the same cycle
+        if (clear) begin
+          covered_low_q <= cleared_sum[LowWidth-1:0];
+          if (cleared_sum[LowWidth]) begin
+            covered_upper_q <= sent_upper_next_q;
+            covered_upper_next_q <= sent_upper_next_q + 1'b1;
+          end else begin
+            covered_upper_q <= sent_upper_q;
+            covered_upper_next_q <= sent_upper_next_q;
+          end
+        end else begin
+          covered_low_q <= covered_sum[LowWidth-1:0];
+          if (covered_sum[LowWidth]) begin
+            covered_upper_q <= covered_upper_next_q;
+            covered_upper_next_q <= covered_upper_next_q + 1'b1;
+          end
+        end
       end
     end
+
+    assign sent_q[t] = {sent_upper_q, sent_low_q};
+    assign covered_q[t] = {covered_upper_q, covered_low_q};
   end
 
   // flags
