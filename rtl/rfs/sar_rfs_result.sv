@@ -38,6 +38,11 @@ module sar_rfs_result
   logic [Groups-1:0] x_parity;
   logic [Groups-1:0] z_parity;
 
+  logic group_we_q;
+  logic [GroupWidth-1:0] group_sel_q;
+  logic [3:0] group_word_q;
+  logic [WordWidth-1:0] group_wdata_q;
+
   qubit_bits_t read_mask;
   qubit_bits_t consumed;
   logic [GroupWidth-1:0] cond_group;
@@ -79,15 +84,31 @@ module sar_rfs_result
     end
   end
 
+  // A group write lands one cycle after its access, which keeps the APB inputs out of the group
+  // flag trees. The window is written only while the core is stopped, so no condition sees the gap.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_we_q <= 1'b0;
+    end else begin
+      group_we_q <= groups.we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    group_sel_q <= groups.group;
+    group_word_q <= groups.word;
+    group_wdata_q <= groups.wdata;
+  end
+
   // group window
   for (genvar g = 0; g < Groups; g++) begin : g_group
     always_comb begin
       mask_d[g] = mask_q[g];
       for (int unsigned k = 0; k < GroupWords; k++) begin
         for (int unsigned b = 0; b < WordWidth; b++) begin
-          if (WordWidth * k + b < Qubits && groups.we && groups.group == GroupWidth'(g) &&
-              groups.word == WordIndexWidth'(k)) begin
-            mask_d[g][WordWidth*k+b] = groups.wdata[b];
+          if (WordWidth * k + b < Qubits && group_we_q && group_sel_q == GroupWidth'(g) &&
+              group_word_q == WordIndexWidth'(k)) begin
+            mask_d[g][WordWidth*k+b] = group_wdata_q[b];
           end
         end
       end

@@ -184,12 +184,13 @@ module sar_rfs_result_chk
         expected_rdata
     );
 
+  // a group write lands one cycle after its access
   a_group_write :
-  assert property (@(posedge clk) disable iff (!rst_n) group_we |=> word_of(
-      mask[$past(group_index)], $past(group_word)
+  assert property (@(posedge clk) disable iff (!rst_n) group_we |-> ##2 word_of(
+      mask[$past(group_index, 2)], $past(group_word, 2)
   ) == $past(
-      group_wdata & word_of('1, group_word)
+      group_wdata & word_of('1, group_word), 2
   ))
-  else $error("group %0d word %0d not written", $past(group_index), $past(group_word));
+  else $error("group %0d word %0d not written", $past(group_index, 2), $past(group_word, 2));
 
 endmodule
