@@ -94,6 +94,51 @@ module sar_rfs_round_chk
     assign check_result = result_valid && int'(result_qubit) >= Base &&
         int'(result_qubit) < Base + Checks;
 
+    // past values are kept in registers of their own, because Verilator mixes up $past and
+    // $stable inside a generate block with those of another iteration
+    logic pending_check_q;
+    logic check_check_q;
+    logic keep_check_q;
+    logic step_check_q;
+    logic hold_check_q;
+    logic beat_check_q;
+    logic queue_check_q;
+    logic bypass_check_q;
+    logic [PendingCountWidth-1:0] pending_next_q;
+    int check_index_q;
+    round_bits_t mask_q;
+    round_bits_t round_q;
+    round_bits_t previous_q;
+    logic [RoundIndexWidth-1:0] index_q;
+    logic uncounted_q;
+    logic [SynWidth-1:0] tdata_q;
+    logic [QueueCountWidth-1:0] queue_next_q;
+    logic [SynWidth-1:0] beat_next_q;
+
+    always_ff @(posedge clk) begin
+      pending_check_q <= rst_n && !flush;
+      check_check_q <= rst_n && check_result;
+      keep_check_q <= rst_n && close[t] && head_from_data[t] && !start;
+      step_check_q <= rst_n && close[t] && !head_final[t] && !start;
+      hold_check_q <= rst_n && !close[t] && !start;
+      beat_check_q <= rst_n && tvalid[t] && !tready[t];
+      queue_check_q <= rst_n;
+      bypass_check_q <= rst_n && close[t] &&
+          (queue_count[t] == '0 || (int'(queue_count[t]) == 1 && tready[t]));
+      pending_next_q <= pending_count[t] - PendingCountWidth'(close[t]) +
+          PendingCountWidth'(push && types[t]);
+      check_index_q <= int'(result_qubit) - Base;
+      mask_q <= mask[t];
+      round_q <= round[t];
+      previous_q <= previous[t];
+      index_q <= index[t];
+      uncounted_q <= uncounted[t];
+      tdata_q <= tdata[t];
+      queue_next_q <= queue_count[t] + QueueCountWidth'(close[t] && !overrun[t]) -
+          QueueCountWidth'(tvalid[t] && tready[t]);
+      beat_next_q <= {index[t], (SynIndexLsb - SynFinalBit - 1)'(0), head_final[t], round[t]};
+    end
+
     // no overflow or underflow of the pending list
     a_push_room :
     assert property (push && types[t] && !flush |-> room[t])
@@ -112,9 +157,7 @@ module sar_rfs_round_chk
     else $error("type %0d: head valid disagrees with the count", t);
 
     a_pending_count :
-    assert property (!flush |=> pending_count[t] == $past(
-        pending_count[t] - PendingCountWidth'(close[t]) + PendingCountWidth'(push && types[t])
-    ))
+    assert property (pending_check_q |-> pending_count[t] == pending_next_q)
     else $error("type %0d: pending count moved wrongly", t);
 
     a_flush :
@@ -135,7 +178,7 @@ module sar_rfs_round_chk
     else $error("type %0d: missing count %0d against the mask", t, check_missing[t]);
 
     a_check_lands :
-    assert property (check_result |=> mask[t][$past(int'(result_qubit)-Base)])
+    assert property (check_check_q |-> mask[t][check_index_q])
     else $error("type %0d: check result did not land in the open round", t);
 
     a_check_clear :
@@ -143,11 +186,7 @@ module sar_rfs_round_chk
     else $error("type %0d: received mask not cleared at a close", t);
 
     a_data_keeps_mask :
-    assert property (close[t] && head_from_data[t] && !start |=> (mask[t] & $past(
-        mask[t]
-    )) == $past(
-        mask[t]
-    ))
+    assert property (keep_check_q |-> (mask[t] & mask_q) == mask_q)
     else $error("type %0d: round from data changed the received mask", t);
 
     // run state
@@ -163,21 +202,12 @@ module sar_rfs_round_chk
     else $error("type %0d: final round did not end the run", t);
 
     a_index_step :
-    assert property (close[t] && !head_final[t] && !start |=> index[t] == $past(
-        index[t]
-    ) + 1'b1 && previous[t] == $past(
-        round[t]
-    ))
+    assert property (step_check_q |-> index[t] == index_q + 1'b1 && previous[t] == round_q)
     else $error("type %0d: index or previous round not advanced", t);
 
     a_index_hold :
-    assert property (!close[t] && !start |=> $stable(
-        index[t]
-    ) && $stable(
-        previous[t]
-    ) && $stable(
-        uncounted[t]
-    ))
+    assert property (hold_check_q |->
+        index[t] == index_q && previous[t] == previous_q && uncounted[t] == uncounted_q)
     else $error("type %0d: run state moved without a close", t);
 
     a_uncounted_set :
@@ -194,7 +224,7 @@ module sar_rfs_round_chk
     else $error("type %0d: tvalid %b with %0d held", t, tvalid[t], queue_count[t]);
 
     a_beat_stable :
-    assert property (tvalid[t] && !tready[t] |=> tvalid[t] && $stable(tdata[t]))
+    assert property (beat_check_q |-> tvalid[t] && tdata[t] == tdata_q)
     else $error("type %0d: round beat changed before it was taken", t);
 
     a_reserved :
@@ -202,10 +232,7 @@ module sar_rfs_round_chk
     else $error("type %0d: reserved beat bits set", t);
 
     a_queue_count :
-    assert property (1'b1 |=> queue_count[t] == $past(
-        queue_count[t] + QueueCountWidth'(close[t] && !overrun[t]) -
-            QueueCountWidth'(tvalid[t] && tready[t])
-    ))
+    assert property (queue_check_q |-> queue_count[t] == queue_next_q)
     else $error("type %0d: queue count moved wrongly", t);
 
     a_drop :
@@ -213,11 +240,7 @@ module sar_rfs_round_chk
     else $error("type %0d: drop %b with %0d held", t, overrun[t], queue_count[t]);
 
     a_bypass :
-    assert property (close[t] && (queue_count[t] == '0 || (int'(
-        queue_count[t]
-    ) == 1 && tready[t])) |=> tvalid[t] && tdata[t] == $past(
-        {index[t], (SynIndexLsb - SynFinalBit - 1)'(0), head_final[t], round[t]}
-    ))
+    assert property (bypass_check_q |-> tvalid[t] && tdata[t] == beat_next_q)
     else $error("type %0d: closed round not on the master in the next cycle", t);
 
     // sent accounting and counter events
