@@ -190,7 +190,7 @@ CTRL fields: [0] START, [1] STOP, [2] ARM, [3] READOUT_EN, [4] CLEAR_ERRORS, [5]
 and read 0. ARM and READOUT_EN are stored. CLEAR_ERRORS sets the halt cause to none and clears
 every IRQ_STATUS bit. COUNTER_CLEAR zeroes every counter. A write with START set completes with
 pslverr and changes nothing unless the core is STOPPED, and so does a write with both START and
-STOP set. STOP acts only while the core is RUNNING or DRAINING.
+STOP set. STOP acts in the cycle after its write, and only when the core is then RUNNING or DRAINING.
 
 STATUS fields: [1:0] STATE (0 STOPPED, 1 RUNNING, 2 DRAINING), [6:4] CAUSE (the halt cause of the
 last halt, 0 none), [8] FRAME_CURRENT, [9] FRAME_INVALID, [28:16] PC. PC is the program counter
@@ -222,9 +222,12 @@ APB start and trig_in start in one cycle                    one start
 trig_in start in the first access cycle of a program-window the access completes normally and the
 access                                                      first instruction issues in cycle
                                                             s + 3
-STOP written in a cycle in which an instruction could       the stop wins, the instruction does
-issue                                                       not issue and is the PC of the halt
-STOP written in the last DRAINING cycle                     cause stop, DONE is not set
+STOP written in cycle c                                     an instruction can still issue in
+                                                            c; the stop acts in c + 1, where it
+                                                            wins over an issue, and that
+                                                            instruction is the PC of the halt
+STOP written in the last DRAINING cycle, or in the cycle    no effect; the halt or the end of
+of an error halt                                            the drain stands
 halt in the cycle CLEAR_ERRORS is written                   the halt's cause is kept
 STOP written while STOPPED                                  no effect, no error
 result and consume of one qubit in one cycle                fresh with the new bit; the consume
@@ -241,7 +244,8 @@ overrun and FRAME CLEAR in one cycle                        the clear first, the
                                                             sets frame-invalid again
 FRAME CLEAR instruction and CTRL.FRAME_CLEAR in one cycle   one clear
 IRQ_STATUS bit set and written 1 in one cycle               it stays set
-counter increment in the cycle COUNTER_CLEAR is written     the counter reads zero
+counter event in the cycle before COUNTER_CLEAR is written  the counter reads zero, the
+                                                            increment is lost
 increment of a saturated counter                            it stays at 0xFFFFFFFF
 read of a counter in the cycle it increments                the value before the increment
 two events of one port with one time                        the second is late

@@ -233,7 +233,8 @@ timeout     3       cycle E + TIMEOUT of a wait
 frame       4       the cycle of a frame wait in which frame-invalid is set
 illegal     5       cycle E of an illegal instruction
 address     6       cycle E of the instruction after address 4,095 in straight-line code
-stop        7       the cycle of the APB write of CTRL with STOP set
+stop        7       the cycle after the APB write of CTRL with STOP set, when the core is
+                    then RUNNING or DRAINING
 =========== ======= =============================================================================
 
 At a halt in cycle h the status takes the cause, the program counter and HALT_TIME = timer(h). The
@@ -361,9 +362,10 @@ Counters and interrupt
 ======================
 
 Every counter is 32 bits wide and saturates at 0xFFFFFFFF. An event in cycle c adds to its counter
-at the end of cycle c, so a read in cycle c + 1 sees it. The table gives the cycle of each event,
-for an IQ beat taken in cycle t, a round closed in cycle x and a record taken in cycle r. The
-IRQ_STATUS bits are set by the events of the same rows.
+at the end of cycle c + 1, so a read in cycle c + 2 sees it. The increments are registered once on
+their way to the counters, because several of them are decided late in their cycle. The table
+gives the cycle of each event, for an IQ beat taken in cycle t, a round closed in cycle x and a
+record taken in cycle r. The IRQ_STATUS bits are set by the events of the same rows.
 
 =================== ===================================================== ===================
 counter             adds                                                  in cycle

@@ -208,7 +208,9 @@ struct Model::State {
   uint8_t irq_status = 0;
   bool irq = false;
   bool done_next = false;
+  bool stop_pending = false;
   std::array<uint32_t, kCounters> counters{};
+  std::array<uint64_t, kCounters> counter_steps{};
   bool trig_last = false;
   bool apb_wait = false;
   ApbResult apb_held{};
@@ -272,7 +274,9 @@ void Model::State::reset() {
   irq_status = 0;
   irq = false;
   done_next = false;
+  stop_pending = false;
   counters.fill(0);
+  counter_steps.fill(0);
   trig_last = false;
   apb_wait = false;
   apb_held = {};
@@ -733,7 +737,10 @@ Outputs Model::State::step(const Inputs& in) {
   bool start = (apb_start || (trig_last && arm)) && state == kStopped;
   bool window_busy = access && !in.pwrite && program_window && out.prdata_mask == 0;
   Issue issue;
-  if (apb_stop && state != kStopped) {
+  // a stop acts in the cycle after its write
+  bool stop_now = stop_pending;
+  stop_pending = apb_stop && state != kStopped;
+  if (stop_now && state != kStopped) {
     issue.halt = true;
     issue.cause = kCauseStop;
     issue.halt_pc = pc;
@@ -954,10 +961,12 @@ Outputs Model::State::step(const Inputs& in) {
 
   // counters and interrupt
   bool irq_next = (irq_status & irq_enable) != 0;
+  // increments reach the counters one cycle after their event
   for (int index = 0; index < kCounters; ++index) {
-    uint64_t sum = counters[index] + increments[index];
+    uint64_t sum = counters[index] + counter_steps[index];
     counters[index] = apb_counter_clear ? 0 : uint32_t(std::min<uint64_t>(sum, 0xFFFFFFFFull));
   }
+  counter_steps = increments;
   if (apb_clear_errors) {
     irq_status = 0;
     if (!issue.halt) cause = kCauseNone;

@@ -566,6 +566,8 @@ void test_duplicate_and_drop() {
   bench.idle();
   expect_eq(bench.model.counter(kCntDuplicate), uint32_t(0), "duplicate, first result not counted");
   bench.idle();
+  expect_eq(bench.model.counter(kCntDuplicate), uint32_t(0), "duplicate, one cycle to the counter");
+  bench.idle();
   expect_eq(bench.model.counter(kCntDuplicate), uint32_t(1), "duplicate, counted at the second result");
   expect_eq(bench.model.counter(kCntIqDrop), uint32_t(2), "drop, qubit past the last");
   expect_eq(bench.model.counter(kCntIq), uint32_t(2), "drop, discriminated beats");
@@ -697,7 +699,7 @@ void test_apb() {
   stop.idle(200);
   expect_eq(stop.model.cause(), 7, "stop, cause");
   expect_eq(stop.model.pc(), uint32_t(2), "stop while draining, PC of the HALT");
-  expect_eq(stop.model.halt_time(), write.cycle - start - 1, "stop, HALT_TIME");
+  expect_eq(stop.model.halt_time(), write.cycle - start, "stop, HALT_TIME, the cycle after the write");
   expect_events(stop, 2, start, {}, "stop, event flushed");
   Apb status = stop.read(kRegStatus);
   expect_eq(status.data, uint32_t(2u << 16 | 1u << 8 | 7u << 4), "stop, STATUS");
@@ -716,6 +718,7 @@ void test_apb() {
   start = busy_stop.start();
   busy_stop.run_until(start + 8);
   busy_stop.write(kRegCtrl, kStop);
+  busy_stop.idle();
   expect_eq(busy_stop.model.cause(), 7, "stop while running, cause");
   expect_eq(busy_stop.model.pc(), uint32_t(3), "stop while running, PC of the waiting SYNC");
 }
@@ -773,6 +776,7 @@ int run_generated(uint64_t seed, const ProgenOptions& options, uint32_t* late, u
     bench.idle();
     if (bench.states[c] != 0 && bench.model.state() == 0) break;
   }
+  bench.idle();
   *late = bench.model.counter(kCntLate);
   *cycles = bench.now() - s;
   return bench.model.state() == 0 ? bench.model.cause() : -1;
