@@ -9,23 +9,41 @@ import tempfile
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
-TABLE = os.path.join(HERE, 'table.tsv')
 OPERATORS = os.path.join(HERE, 'operators.txt')
-SEED = 'sarissa-ufd mutants'
 PER_CLASS = 15
 COLUMNS = ['id', 'unit', 'file', 'line', 'class', 'old', 'new', 'test', 'status', 'waiver']
 DEAD = ('no-build', 'line gone')
 
-TESTS = {
-    'sar_ingest': 'unit-stream',
-    'sar_seq': 'unit-stream',
-    'sar_csr': 'unit-csr',
-    'sar_graph': 'unit-graph',
-    'sar_grow': 'unit-grow',
-    'sar_uf': 'unit-uf',
-    'sar_peel': 'unit-peel',
-    'sar_commit': 'unit-peel',
+# each block draws its own rows from its own folder into its own table
+BLOCKS = {
+    'sar_ufd': {
+        'table': os.path.join(HERE, 'table.tsv'),
+        'seed': 'sarissa-ufd mutants',
+        'prefix': 'm',
+        'folder': 'rtl/',
+        'tests': {
+            'sar_ingest': 'unit-stream',
+            'sar_seq': 'unit-stream',
+            'sar_csr': 'unit-csr',
+            'sar_graph': 'unit-graph',
+            'sar_grow': 'unit-grow',
+            'sar_uf': 'unit-uf',
+            'sar_peel': 'unit-peel',
+            'sar_commit': 'unit-peel',
+        },
+    },
+    'sar_rfs': {
+        'table': os.path.join(HERE, 'rfs_table.tsv'),
+        'seed': 'sarissa-rfs mutants',
+        'prefix': 'r',
+        'folder': 'rtl/rfs/',
+        'tests': {unit: 'rfs-mutant-test' for unit in (
+            'sar_rfs_disc', 'sar_rfs_result', 'sar_rfs_round', 'sar_rfs_frame', 'sar_rfs_core',
+            'sar_rfs_event', 'sar_rfs_csr')},
+    },
 }
+TABLE = BLOCKS['sar_ufd']['table']
+TESTS = BLOCKS['sar_ufd']['tests']
 
 HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.py applies to a copy
@@ -111,11 +129,12 @@ def git(*args):
                           check=True).stdout
 
 
-def unit_of(path):
+def unit_of(path, tests=TESTS):
     name = os.path.basename(path)
     if not name.endswith('.sv') or name.endswith(('_pkg.sv', '_if.sv')):
         return None
-    for unit in TESTS:
+    # the longest unit name wins, so that a unit's parts are not taken for a shorter unit's
+    for unit in sorted(tests, key=len, reverse=True):
         if name == f'{unit}.sv' or name.startswith(f'{unit}_'):
             return unit
     return None
@@ -150,16 +169,18 @@ def classify(code):
     return 'control' if words & CONTROL_WORDS else 'datapath'
 
 
-def candidates(operators):
-    paths = [path for path in git('ls-tree', '--name-only', 'HEAD', 'rtl/').split() if unit_of(path)]
-    missing = sorted(set(TESTS) - {unit_of(path) for path in paths})
+def candidates(operators, block):
+    tests = block['tests']
+    paths = [path for path in git('ls-tree', '--name-only', 'HEAD', block['folder']).split()
+             if unit_of(path, tests)]
+    missing = sorted(set(tests) - {unit_of(path, tests) for path in paths})
     if missing:
         sys.exit(f'no RTL at HEAD for {" ".join(missing)}')
     found = {}
     for path in sorted(paths):
         for number, line, code in code_lines(git('show', f'HEAD:{path}')):
             if any(mutate(code, operator) for operator in operators):
-                found[f'{path}:{number}'] = (unit_of(path), path, number, line, code)
+                found[f'{path}:{number}'] = (unit_of(path, tests), path, number, line, code)
     return found
 
 
@@ -167,9 +188,13 @@ def main():
     parser = argparse.ArgumentParser(description='draw mutant lines into the table')
     parser.add_argument('--control', type=int, help='control lines to add')
     parser.add_argument('--datapath', type=int, help='datapath lines to add')
+    parser.add_argument('--block', default='sar_ufd', choices=sorted(BLOCKS))
     args = parser.parse_args()
+    block = BLOCKS[args.block]
+    table_path = block['table']
+    seed = block['seed']
 
-    rows, comments = read_table()
+    rows, comments = read_table(table_path)
     live = [row for row in rows if row['status'] not in DEAD]
     if args.control is None and args.datapath is None:
         need = {kind: PER_CLASS - sum(row['class'] == kind for row in live)
@@ -182,25 +207,27 @@ def main():
         return
 
     operators = read_operators()
-    pool = candidates(operators)
+    pool = candidates(operators, block)
     for row in rows:
         pool.pop(f'{row["file"]}:{row["line"]}', None)
 
     # ids run on past every earlier draw, so a removed row's id is never reused
-    used = [int(m) for m in re.findall(r'\bm(\d+)\b', ' '.join([row['id'] for row in rows] + comments))]
+    prefix = block['prefix']
+    used = [int(m) for m in re.findall(rf'\b{prefix}(\d+)\b',
+                                       ' '.join([row['id'] for row in rows] + comments))]
     first = max(used, default=0) + 1
     drawn = []
-    for key in shuffled(sorted(pool), f'{SEED}/{first}/lines'):
+    for key in shuffled(sorted(pool), f'{seed}/{first}/lines'):
         unit, path, number, line, code = pool[key]
         kind = classify(code)
         if not need[kind]:
             continue
-        mutant_id = f'm{first + len(drawn):02d}'
-        order = shuffled([operator[0] for operator in operators], f'{SEED}/{mutant_id}/operators')
+        mutant_id = f'{prefix}{first + len(drawn):02d}'
+        order = shuffled([operator[0] for operator in operators], f'{seed}/{mutant_id}/operators')
         by_name = {operator[0]: operator for operator in operators}
         new_code = next(new for new in (mutate(code, by_name[name]) for name in order) if new)
         drawn.append([mutant_id, unit, path, str(number), kind, escape(line.strip()),
-                      escape((new_code + line[len(code):]).strip()), TESTS[unit], '', ''])
+                      escape((new_code + line[len(code):]).strip()), block['tests'][unit], '', ''])
         need[kind] -= 1
         if not any(need.values()):
             break
@@ -208,14 +235,14 @@ def main():
         sys.exit(f'mutants-draw: too few candidate lines, {need} short')
 
     commit = git('rev-parse', '--short', 'HEAD').strip()
-    exists = os.path.exists(TABLE)
-    with open(TABLE, 'a' if exists else 'x') as table:
+    exists = os.path.exists(table_path)
+    with open(table_path, 'a' if exists else 'x') as table:
         if not exists:
             table.write(HEADER + '\t'.join(COLUMNS) + '\n')
         table.write(f'# draw {drawn[0][0]} to {drawn[-1][0]} from {commit}\n')
         for row in drawn:
             table.write('\t'.join(row) + '\n')
-    print(f'mutants-draw: {len(drawn)} rows added to {os.path.relpath(TABLE, ROOT)}')
+    print(f'mutants-draw: {len(drawn)} rows added to {os.path.relpath(table_path, ROOT)}')
 
 
 if __name__ == '__main__':

@@ -1,14 +1,22 @@
-# units whose rows run in the mutants check
+# units whose rows run in the mutants check, for each block
 MUTANT_UNITS := sar_ingest sar_seq sar_csr sar_graph sar_grow sar_uf sar_peel sar_commit
+RFS_MUTANT_UNITS := sar_rfs_disc sar_rfs_result sar_rfs_round sar_rfs_frame sar_rfs_core \
+  sar_rfs_event sar_rfs_csr
 MUTANT_JOBS ?= $(NPROC)
 MUTANT_LIMIT ?= 600
 
-.PHONY: mutants mutants-draw
-mutants:
+.PHONY: mutants mutants-ufd mutants-rfs mutants-draw mutants-draw-rfs
+mutants: mutants-ufd mutants-rfs
+mutants-ufd:
 	@$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)' --jobs $(MUTANT_JOBS) --limit $(MUTANT_LIMIT)
+mutants-rfs:
+	@$(PYTHON) dv/mutants/run.py --block sar_rfs --units '$(RFS_MUTANT_UNITS)' --jobs $(MUTANT_JOBS) \
+	  --limit $(MUTANT_LIMIT)
 
 mutants-draw:
 	@$(PYTHON) dv/mutants/draw.py
+mutants-draw-rfs:
+	@$(PYTHON) dv/mutants/draw.py --block sar_rfs
 
 # proofs that survivors are equal to the product from reset; several minutes each, outside CI
 MUTANT_PROOFS := m05 m09 m29 m39

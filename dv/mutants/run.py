@@ -9,7 +9,7 @@ import signal
 import subprocess
 import sys
 
-from draw import COLUMNS, ROOT, TABLE, escape, read_table
+from draw import BLOCKS, COLUMNS, ROOT, escape, read_table
 
 BUILD = os.path.join(ROOT, 'build', 'mutants')
 MAX_WAIVERS = 2
@@ -89,8 +89,8 @@ def baseline(test, limit):
     return run_test(tree, test, limit)
 
 
-def uncommitted_rows(rows):
-    path = os.path.relpath(TABLE, ROOT)
+def uncommitted_rows(rows, table_path):
+    path = os.path.relpath(table_path, ROOT)
     shown = subprocess.run(['git', '-C', ROOT, 'show', f'HEAD:{path}'], capture_output=True,
                            text=True)
     keys = ('id', 'file', 'line', 'old', 'new', 'test')
@@ -103,17 +103,17 @@ def uncommitted_rows(rows):
 RETIRED = ('no-build', 'line gone')
 
 
-def record(results):
-    with open(TABLE) as table:
+def record(results, table_path):
+    with open(table_path) as table:
         lines = table.read().split('\n')
     for index, line in enumerate(lines):
         fields = line.split('\t')
         if not line.startswith('#') and len(fields) == len(COLUMNS) and fields[0] in results:
             fields[COLUMNS.index('status')] = escape(results[fields[0]][0])
             lines[index] = '\t'.join(fields)
-    with open(TABLE + '.new', 'w') as table:
+    with open(table_path + '.new', 'w') as table:
         table.write('\n'.join(lines))
-    os.replace(TABLE + '.new', TABLE)
+    os.replace(table_path + '.new', table_path)
 
 
 def main():
@@ -122,26 +122,28 @@ def main():
     parser.add_argument('--units', default='', help='enabled units, separated by spaces')
     parser.add_argument('--jobs', type=int, default=os.cpu_count())
     parser.add_argument('--limit', type=int, default=600, help='wall-clock seconds for each test')
+    parser.add_argument('--block', default='sar_ufd', choices=sorted(BLOCKS))
     args = parser.parse_args()
+    table_path = BLOCKS[args.block]['table']
 
-    rows, _ = read_table()
+    rows, _ = read_table(table_path)
     units = set(args.units.split())
     # a row that did not build or whose line is gone has left the table
     selected = [row for row in rows
                 if (not units or row['unit'] in units) and (not args.ids or row['id'] in args.ids)
                 and (args.ids or row['status'] not in RETIRED)]
     if not selected:
-        print('[FAIL] mutants: no row selected')
+        print(f'[FAIL] mutants {args.block}: no row selected')
         return 1
-    uncommitted = uncommitted_rows(selected)
+    uncommitted = uncommitted_rows(selected, table_path)
     if uncommitted:
-        print(f'[FAIL] mutants: {" ".join(uncommitted)} not committed as drawn')
+        print(f'[FAIL] mutants {args.block}: {" ".join(uncommitted)} not committed as drawn')
         return 1
     # a survivor with a proof of equivalence cites it as 'equivalent: ...' and is not a waiver
     waived = [row['id'] for row in rows
               if row['waiver'] and not row['waiver'].startswith('equivalent:')]
     if len(waived) > MAX_WAIVERS:
-        print(f'[FAIL] mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed')
+        print(f'[FAIL] mutants {args.block}: {len(waived)} waivers, at most {MAX_WAIVERS} allowed')
         return 1
 
     os.makedirs(BUILD, exist_ok=True)
@@ -149,11 +151,11 @@ def main():
         tests = sorted({row['test'] for row in selected})
         for test, (status, detail) in zip(tests, pool.map(lambda t: baseline(t, args.limit), tests)):
             if status != 'passed':
-                print(f'[FAIL] mutants: {test} does not pass without a mutant ({status}: {detail})')
+                print(f'[FAIL] mutants {args.block}: {test} does not pass without a mutant ({status}: {detail})')
                 return 1
         results = dict(zip([row['id'] for row in selected],
                            pool.map(lambda row: run_row(row, args.limit), selected)))
-    record(results)
+    record(results, table_path)
 
     failed = []
     for row in selected:
@@ -167,15 +169,15 @@ def main():
 
     counts = {status: sum(result[0] == status for result in results.values())
               for status in ('killed', 'survived', 'no-build', 'line gone', 'timeout', 'error')}
-    print(f'mutants: {counts["killed"]} killed, {counts["survived"]} survived')
+    print(f'mutants {args.block}: {counts["killed"]} killed, {counts["survived"]} survived')
     others = ', '.join(f'{count} {status}' for status, count in counts.items()
                        if count and status not in ('killed', 'survived'))
     if others:
-        print(f'mutants: {others}, neither killed nor survived')
+        print(f'mutants {args.block}: {others}, neither killed nor survived')
     if failed:
-        print(f'[FAIL] mutants: {" ".join(failed)} not killed')
+        print(f'[FAIL] mutants {args.block}: {" ".join(failed)} not killed')
         return 1
-    print(f'[pass] mutants: {len(selected)} rows')
+    print(f'[pass] mutants {args.block}: {len(selected)} rows')
     return 0
 
 
