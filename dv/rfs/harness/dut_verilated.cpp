@@ -1,0 +1,114 @@
+#include <unistd.h>
+
+#include <cstdlib>
+#include <memory>
+#include <string>
+
+#include "Vsar_rfs.h"
+#include "dut.h"
+#include "verilated.h"
+
+namespace rfs_top {
+
+class VerilatedDut : public Dut {
+ public:
+  VerilatedDut(const std::vector<std::string>& plusargs, uint64_t seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    std::vector<const char*> argv{"sim"};
+    for (const auto& arg : plusargs) argv.push_back(arg.c_str());
+    context_->commandArgs(static_cast<int>(argv.size()), argv.data());
+    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+    context_->fatalOnError(false);
+    model_ = std::make_unique<Vsar_rfs>(context_.get(), "top");
+    model_->clk = 0;
+  }
+
+  ~VerilatedDut() override { finish(); }
+
+  rfs::Outputs settle(const rfs::Inputs& in) override {
+    Vsar_rfs& m = *model_;
+    m.clk = 0;
+    m.rst_n = in.rst_n;
+    m.s_iq_tvalid = in.iq_valid;
+    m.s_iq_tdata = in.iq_data;
+    m.m_syn_x_tready = in.syn_ready[0];
+    m.m_syn_z_tready = in.syn_ready[1];
+    m.s_rec_x_tvalid = in.rec_valid[0];
+    m.s_rec_z_tvalid = in.rec_valid[1];
+    for (int k = 0; k < 8; ++k) {
+      m.s_rec_x_tdata[k] = in.rec_data[0][k];
+      m.s_rec_z_tdata[k] = in.rec_data[1][k];
+    }
+    m.s_rec_x_tlast = in.rec_last[0];
+    m.s_rec_z_tlast = in.rec_last[1];
+    m.trig_in = in.trig_in;
+    m.psel = in.psel;
+    m.penable = in.penable;
+    m.pwrite = in.pwrite;
+    m.paddr = in.paddr;
+    m.pwdata = in.pwdata;
+    m.pstrb = in.pstrb;
+    m.pprot = in.pprot;
+    m.eval();
+
+    rfs::Outputs out;
+    out.iq_ready = m.s_iq_tready;
+    out.rec_ready[0] = m.s_rec_x_tready;
+    out.rec_ready[1] = m.s_rec_z_tready;
+    out.syn_valid[0] = m.m_syn_x_tvalid;
+    out.syn_valid[1] = m.m_syn_z_tvalid;
+    for (int k = 0; k < 4; ++k) {
+      out.syn_data[0][k] = m.m_syn_x_tdata[k];
+      out.syn_data[1][k] = m.m_syn_z_tdata[k];
+    }
+    out.ev_valid = m.ev_valid;
+    for (int p = 0; p < 16; ++p) {
+      out.ev_mask[p] = m.ev_mask[p];
+      out.ev_code[p] = static_cast<uint8_t>(m.ev_code[p / 4] >> (8 * (p % 4)));
+    }
+    out.irq = m.irq;
+    out.pready = m.pready;
+    out.pslverr = m.pslverr;
+    out.prdata = m.prdata;
+    out.prdata_mask = 0xFFFFFFFFu;
+    return out;
+  }
+
+  void clock() override {
+    model_->clk = 1;
+    model_->eval();
+    context_->timeInc(1);
+    model_->clk = 0;
+    model_->eval();
+    context_->timeInc(1);
+  }
+
+  void finish() override {
+    if (model_ && !finished_) {
+      model_->final();
+      finished_ = true;
+#if VM_COVERAGE
+      // one data file per case process, merged by the make rule
+      const char* dir = std::getenv("RFS_COVERAGE_DIR");
+      std::string path =
+          std::string(dir ? dir : ".") + "/coverage_" + std::to_string(getpid()) + ".dat";
+      context_->coveragep()->write(path.c_str());
+#endif
+    }
+  }
+
+  bool errored() const override { return context_->gotFinish() || context_->gotError(); }
+
+  const char* name() const override { return "sar_rfs"; }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vsar_rfs> model_;
+  bool finished_ = false;
+};
+
+std::unique_ptr<Dut> make_dut(const std::vector<std::string>& plusargs, uint64_t seed) {
+  return std::make_unique<VerilatedDut>(plusargs, seed);
+}
+
+}  // namespace rfs_top
