@@ -10,8 +10,16 @@ mutants: mutants-ufd mutants-rfs
 mutants-ufd:
 	@$(PYTHON) dv/mutants/run.py --units '$(MUTANT_UNITS)' --jobs $(MUTANT_JOBS) --limit $(MUTANT_LIMIT)
 mutants-rfs:
-	@$(PYTHON) dv/mutants/run.py --block sar_rfs --units '$(RFS_MUTANT_UNITS)' --jobs $(MUTANT_JOBS) \
-	  --limit $(MUTANT_LIMIT)
+	@$(PYTHON) dv/mutants/run.py --block sar_rfs --units '$(RFS_MUTANT_UNITS)' \
+	  --jobs $(RFS_MUTANT_RUNS) --limit $(MUTANT_LIMIT)
+
+# the sequencer's rows run its top-level list, built once for each mutant with few jobs, so that
+# several mutants share the cores
+RFS_MUTANT_RUNS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
+RFS_MUTANT_JOBS ?= 2
+.PHONY: rfs-mutant-test
+rfs-mutant-test:
+	@$(MAKE) --no-print-directory rfs-top-test RFS_SIM_BUILD=build/rfs_mutant RFS_JOBS=$(RFS_MUTANT_JOBS)
 
 mutants-draw:
 	@$(PYTHON) dv/mutants/draw.py

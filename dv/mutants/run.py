@@ -16,6 +16,8 @@ MAX_WAIVERS = 2
 
 # compiler diagnostics take the form file:line: error: text
 BUILD_ERROR = re.compile(r'^\S+:\d+: error:', re.M)
+# the harnesses' lines for a case stopped on wall-clock time or by a signal
+WALL_TIMEOUT = re.compile(r'no result after \d+ s|ended by signal')
 
 
 def copy_tree(destination):
@@ -54,10 +56,16 @@ def run_test(tree, test, limit):
         match = BUILD_ERROR.search(text)
         if match:
             return 'no-build', text[match.start():].split('\n', 1)[0]
+    # a case that a harness ended on wall-clock time is no kill, unlike its cycle watchdog
+    timeouts = []
     for text in logs:
-        match = re.search(r'^.*\b(error|fatal|fail)\b.*$', text, re.M | re.I)
-        if match:
-            return 'killed', match.group(0).strip()
+        for match in re.finditer(r'^.*\b(error|fatal|fail)\b.*$', text, re.M | re.I):
+            if WALL_TIMEOUT.search(match.group(0)):
+                timeouts.append(match.group(0).strip())
+            else:
+                return 'killed', match.group(0).strip()
+    if timeouts:
+        return 'timeout', timeouts[0]
     # a failure that no check, assertion or watchdog reported is no kill
     return 'error', f'make exited with {code} and no log says why'
 
