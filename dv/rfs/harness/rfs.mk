@@ -6,6 +6,7 @@ RFS_SIM ?= simulator
 RFS_TOP_LIST ?= dv/tests/cases/rfs_top.list
 RFS_PERF_LIST ?= dv/tests/cases/rfs_perf.list
 RFS_FILELISTS := -f rtl/sar_rfs.f -f rtl/sar_rfs_chk.f
+RFS_HARNESS_SV := $(addprefix dv/rfs/harness/,sar_rfs_cover.sv sar_rfs_cover_bind.sv)
 RFS_ONLY ?=
 RFS_ARGS ?=
 
@@ -18,7 +19,7 @@ RFS_CFLAGS := -std=c++17 -O2
 
 # random start state: every register and RAM bit starts unknown, and reset must clear the state
 RFS_VERILATE_OPTIONS := --cc --exe --build -j $(RFS_JOBS) --assert -Wno-fatal -Wno-lint \
-  --x-assign unique --x-initial unique --top-module sar_rfs $(RFS_FILELISTS) \
+  --x-assign unique --x-initial unique --top-module sar_rfs $(RFS_FILELISTS) $(RFS_HARNESS_SV) \
   $(abspath $(RFS_HARNESS_CXX)) -CFLAGS "$(RFS_CFLAGS)" -o sim
 RFS_VERILATOR_BUILD = $(VERILATOR) $(RFS_VERILATE_OPTIONS) --Mdir $(RFS_BUILD)/verilator
 RFS_COVERAGE_BUILD = $(VERILATOR) $(RFS_VERILATE_OPTIONS) --coverage-line --coverage-user \
@@ -29,6 +30,20 @@ RFS_COVERAGE_TARGET ?= 90
 
 RFS_SIM_BINARY := $(strip $(if $(filter simulator,$(RFS_SIM)), \
   $(RFS_SIM_BUILD)/sim/sim,$(RFS_BUILD)/verilator/sim))
+
+# every cp_ label of the cover module must appear in the merged data with a count above zero
+RFS_COVER_MODULE := $(RFS_HARNESS_DIR)/sar_rfs_cover.sv
+RFS_COVER_POINTS = awk \
+  'FNR == NR { if (match($$0, /^[ \t]*cp_[a-z0-9_]+[ \t]*:/)) { \
+      name = substr($$0, RSTART, RLENGTH); gsub(/[ \t:]/, "", name); order[++m] = name } next } \
+   index($$0, "\001page\002v_user/sar_rfs_cover\001") { \
+      start = index($$0, "\001o\002") + 3; name = substr($$0, start); \
+      name = substr(name, 1, index(name, "\001") - 1); hits[name] += $$NF; found++ } \
+   END { n = 0; missed = ""; \
+         for (i = 1; i <= m; i++) if (hits[order[i]] > 0) n++; else missed = missed " " order[i]; \
+         printf "cover points: %d of %d hit\n", n, m; \
+         if (missed != "") printf "unhit cover points:%s\n", missed; \
+         exit (!m || !found || n < m) }'
 
 # lines and branches of the block's own RTL, without the RAM wrapper and the checkers
 RFS_COVERAGE_COUNT = awk -F '[:,]' -v target=$(RFS_COVERAGE_TARGET) \
@@ -87,7 +102,9 @@ rfs-coverage:
 	  $(VERILATOR_COVERAGE) --write-info $(RFS_COVERAGE_DIR)/coverage.info \
 	    $(RFS_COVERAGE_DIR)/lines.dat || exit 1; \
 	  $(RFS_COVERAGE_COUNT) $(RFS_COVERAGE_DIR)/coverage.info; covered=$$?; \
-	  if [ $$status -eq 0 ] && [ $$covered -eq 0 ]; then echo "[pass] rfs coverage"; \
+	  $(RFS_COVER_POINTS) $(RFS_COVER_MODULE) $(RFS_COVERAGE_DIR)/merged.dat; points=$$?; \
+	  if [ $$status -eq 0 ] && [ $$covered -eq 0 ] && [ $$points -eq 0 ]; then \
+	    echo "[pass] rfs coverage"; \
 	  else echo "[FAIL] rfs coverage"; exit 1; fi
 
 # C++ only, the model played against itself in place of the design

@@ -1138,6 +1138,190 @@ void test_records(Bench& b) {
   b.check_end("end");
 }
 
+// frame clears meeting records and overruns
+
+uint32_t frame_word(Bench& b, int type, int qubit) {
+  return b.read(static_cast<uint16_t>((type ? kRegFrameZ : kRegFrameX) + 4 * (qubit / 32)));
+}
+
+bool frame_bit(Bench& b, int type, int qubit) {
+  return (frame_word(b, type, qubit) >> (qubit % 32)) & 1;
+}
+
+void test_frame_clear_record(Bench& b) {
+  // 255 rounds of both types, so that the clear below carries out of the low bits of the counts
+  Program p;
+  p.add(isa::set(0, 255));
+  uint16_t top = p.add(isa::round(true, true, false, false, 8));
+  p.add(isa::loop(0, top));
+  p.add(isa::halt());
+  b.load(p);
+  b.start();
+  b.wait_stopped(5000, "the 255 rounds");
+  b.expect(b.read(kRegSentX) == 255 && b.read(kRegSentZ) == 255, "SENT_X or SENT_Z after 255");
+
+  Record before;
+  set_bit(before.flips, 100);
+  b.record(0, b.now() + 2, before);
+  b.run(8);
+  b.expect(frame_bit(b, 1, 100), "Z frame bit 100 before the clear");
+
+  // CTRL.FRAME_CLEAR and a record of each type in its access cycle
+  Record x;
+  x.rounds = 1;
+  set_bit(x.flips, 7);
+  Record z;
+  z.rounds = 2;
+  set_bit(z.flips, 30);
+  ApbAccess clear;
+  clear.write = true;
+  clear.addr = kRegCtrl;
+  clear.data = b.ctrl_stored | kFrameClear;
+  clear.at = b.now() + 2;
+  uint64_t cleared = 0;
+  bool clear_error = true;
+  clear.done = [&](uint32_t, bool error, uint64_t cycle) {
+    cleared = cycle;
+    clear_error = error;
+  };
+  b.apb.push(clear);
+  b.record(0, clear.at + 1, x);
+  b.record(1, clear.at + 1, z);
+  b.run(10);
+  b.expect(!clear_error, "FRAME_CLEAR gave pslverr");
+  b.expect(!b.records[0].taken.empty() && b.records[0].taken.back() == cleared &&
+               !b.records[1].taken.empty() && b.records[1].taken.back() == cleared,
+           "records not taken in the cycle of the FRAME_CLEAR write");
+  b.expect(!frame_bit(b, 1, 100), "Z frame bit 100 survived the clear");
+  b.expect(frame_bit(b, 1, 7), "Z frame bit 7 of the record in the clear cycle");
+  b.expect(frame_bit(b, 0, turn(30)), "X frame bit of the Z record in the clear cycle");
+  b.expect(b.read(kRegCoveredX) == 256, "COVERED_X after the clear and a record of 1 round");
+  b.expect(b.read(kRegCoveredZ) == 257, "COVERED_Z after the clear and a record of 2 rounds");
+  b.expect((b.read(kRegStatus) & (1u << 8)) == 0, "frame current with covered above sent");
+
+  // FRAME CLEAR as the first instruction and a record in its issue cycle
+  Program c;
+  c.add(isa::frame_clear());
+  c.add(isa::halt());
+  b.load(c);
+  Record late;
+  late.rounds = 3;
+  set_bit(late.flips, 9);
+  uint64_t s = b.start();
+  b.record(0, s + 2, late);
+  b.wait_stopped(100, "the FRAME CLEAR run");
+  b.run(4);
+  b.expect(!b.records[0].taken.empty() && b.records[0].taken.back() == s + 2,
+           "record not taken in the issue cycle of FRAME CLEAR");
+  b.expect(!frame_bit(b, 1, 7) && frame_bit(b, 1, 9), "Z frame after FRAME CLEAR and a record");
+  b.expect(frame_word(b, 0, turn(30)) == 0, "X frame not cleared by FRAME CLEAR");
+  b.expect(b.read(kRegCoveredX) == 258, "COVERED_X after FRAME CLEAR and a record of 3 rounds");
+
+  // the seventeenth round overruns the held X queue in the cycle of a FRAME_CLEAR write
+  Program o;
+  o.add(isa::wait(100));
+  o.add(isa::set(0, 17));
+  top = o.add(isa::round(true, false, false, false, 20));
+  o.add(isa::loop(0, top));
+  o.add(isa::halt());
+  b.load(o);
+  b.write_ok(kRegCtrl, b.ctrl_stored | kFrameClear, "FRAME_CLEAR");
+  uint32_t overruns = counter(b, kCntOverrun);
+  b.sinks[0].hold(true);
+  s = b.start();
+  uint64_t drop = b.cycle_of(100 + 20 * 17);
+  ApbAccess again = clear;
+  again.at = drop - 1;
+  cleared = 0;
+  b.apb.push(again);
+  b.run_until([&] { return b.now() > drop + 4; }, 1000, "the overrun");
+  b.expect(cleared == drop, "FRAME_CLEAR not written in the cycle of the overrun");
+  b.expect(counter(b, kCntOverrun) == overruns + 1, "CNT_OVERRUN after the seventeenth round");
+  b.expect(b.read(kRegStatus) & (1u << 9), "FRAME_INVALID clear after an overrun at a clear");
+  b.sinks[0].hold(false);
+  b.wait_stopped(1000, "the overrun run");
+  b.check_end("end");
+}
+
+// a timeout past 16 bits of cycles
+
+void test_long_timeout(Bench& b) {
+  const uint32_t length = static_cast<uint32_t>(b.test.integer("length", 65537));
+  b.write_ok(kRegTimeout, length, "TIMEOUT");
+  Program t;
+  t.add(isa::branch(isa::kQubit, 40, false, false, 0));
+  b.load(t);
+  b.start();
+  b.wait_stopped(length + 100, "the timeout");
+  expect_halt_at(b, kTimeout, length + 1, 0, "long timeout");
+  b.write_ok(kRegTimeout, 0, "TIMEOUT");
+  b.check_end("end");
+}
+
+// counter clears and status writes meeting their events
+
+void test_counter_clear(Bench& b) {
+  b.write_ok(kRegIrqEnable, kIrqDrop, "IRQ_ENABLE");
+  Program p;
+  p.add(isa::event(3, 0x4, 0x04, 10));
+  p.add(isa::event(0, 0x1, 0x01, 40));
+  p.add(isa::event(1, 0x2, 0x02, 50));
+  p.add(isa::event(2, 0x3, 0x03, 50));
+  p.add(isa::halt());
+  b.load(p);
+  bit_beat(b, b.now() + 2, 5, true);
+  b.run(6);
+  b.expect(counter(b, kCntIqDrop) == 1, "CNT_IQ_DROP before the clears");
+
+  // a clear after the event of time 50 loses it, one in the cycle of time 100 keeps it
+  uint64_t s = b.start();
+  std::vector<uint64_t> written;
+  ApbAccess clear;
+  clear.write = true;
+  clear.addr = kRegCtrl;
+  clear.data = kCounterClear;
+  clear.done = [&](uint32_t, bool, uint64_t cycle) { written.push_back(cycle); };
+  clear.at = b.cycle_of(50);
+  b.apb.push(clear);
+  clear.at = b.cycle_of(100) - 1;
+  b.apb.push(clear);
+
+  // a read in the cycle of an increment returns the value before it
+  ApbAccess read;
+  read.addr = kRegCounters + 4 * kCntEvents;
+  read.at = b.cycle_of(150);
+  uint32_t during = 0xFFFFFFFF;
+  read.done = [&](uint32_t value, bool, uint64_t) { during = value; };
+  b.apb.push(read);
+  b.wait_stopped(400, "the events");
+  b.run(4);
+  b.expect(written.size() == 2 && written[0] == b.cycle_of(50) + 1 &&
+               written[1] == b.cycle_of(100),
+           "COUNTER_CLEAR writes not in the cycles planned");
+  b.expect(during == 1, "CNT_EVENTS read in the cycle of its increment: " +
+                            std::to_string(during) + ", expected 1");
+  b.expect(counter(b, kCntEvents) == 2, "CNT_EVENTS after the clears");
+  b.expect(counter(b, kCntIqDrop) == 0, "CNT_IQ_DROP after COUNTER_CLEAR");
+
+  // DROP set and written 1 in one cycle stays set
+  ApbAccess status;
+  status.write = true;
+  status.addr = kRegIrqStatus;
+  status.data = kIrqDrop;
+  b.write_ok(kRegIrqStatus, 0xFF, "IRQ_STATUS");
+  status.at = b.now() + 4;
+  b.apb.push(status);
+  bit_beat(b, status.at, 5, true);
+  b.run(10);
+  b.expect(b.read(kRegIrqStatus) & kIrqDrop, "IRQ_STATUS.DROP cleared by a write in its set cycle");
+  b.expect(b.last_out.irq, "irq low with DROP set and enabled");
+  b.write_ok(kRegIrqStatus, kIrqDrop, "IRQ_STATUS");
+  b.expect((b.read(kRegIrqStatus) & kIrqDrop) == 0, "IRQ_STATUS.DROP not cleared");
+  b.run(2);
+  b.expect(!b.last_out.irq, "irq high with IRQ_STATUS clear");
+  b.check_end("end");
+}
+
 // reset with beats, rounds and records in flight
 
 void test_reset_in_flight(Bench& b) {
@@ -1414,6 +1598,9 @@ Register active_reset("active_reset", test_active_reset);
 Register rounds("rounds", test_rounds);
 Register decoder_stall("decoder_stall", test_decoder_stall);
 Register records("records", test_records);
+Register frame_clear_record("frame_clear_record", test_frame_clear_record);
+Register long_timeout("long_timeout", test_long_timeout);
+Register counter_clear("counter_clear", test_counter_clear);
 Register reset_in_flight("reset_in_flight", test_reset_in_flight);
 Register random("random", test_random);
 Register round_program("round_program", test_round_program);
