@@ -17,6 +17,9 @@ FORMAL_PROOFS := \
   formal/seq/sar_seq.sby:prove \
   formal/seq/sar_seq.sby:cover
 
+include formal/rfs/rfs_formal.mk
+FORMAL_PROOFS += $(FORMAL_PROOFS_RFS)
+
 formal_file = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))
 formal_name = $(basename $(notdir $(call formal_file,$(1))))_$(call formal_task,$(1))
@@ -31,7 +34,7 @@ FORMAL_TARGETS := $(foreach proof,$(FORMAL_PROOFS),formal-$(call formal_name,$(p
 
 .PHONY: formal formal-sva $(FORMAL_TARGETS)
 
-formal: $(FORMAL_TARGETS) formal-sva
+formal: $(FORMAL_TARGETS) formal-sva formal-sva-rfs
 
 # SymbiYosys exits 0 only on PASS, so a failed, undecided, timed-out or crashed run fails here
 define formal_rule
@@ -49,3 +52,9 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(proof))))
 # the checker of the root-table proof properties on the unit testbench
 formal-sva:
 	$(call sim_bench,formal/uf/sim.f,tb_uf,$(FORMAL_BUILD)/sva_uf,1)
+
+# the sequencer's proof properties as concurrent assertions on its top-level list
+formal-sva-rfs:
+	@$(MAKE) --no-print-directory rfs-top-test RFS_LABEL='formal sva rfs' \
+	  RFS_SIM_BUILD=$(FORMAL_BUILD)/sva_rfs \
+	  RFS_FILELISTS='-f rtl/sar_rfs.f -f rtl/sar_rfs_chk.f -f formal/rfs/props.f'
