@@ -19,7 +19,8 @@ RFS_MUTANT_RUNS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
 RFS_MUTANT_JOBS ?= 2
 .PHONY: rfs-mutant-test
 rfs-mutant-test:
-	@$(MAKE) --no-print-directory rfs-top-test RFS_SIM_BUILD=build/rfs_mutant RFS_JOBS=$(RFS_MUTANT_JOBS)
+	@$(MAKE) --no-print-directory rfs-top-test RFS_LABEL='rfs mutant' RFS_SIM_BUILD=build/rfs_mutant \
+	  RFS_JOBS=$(RFS_MUTANT_JOBS)
 
 mutants-draw:
 	@$(PYTHON) dv/mutants/draw.py

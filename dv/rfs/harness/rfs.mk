@@ -8,6 +8,7 @@ RFS_PERF_LIST ?= dv/tests/cases/rfs_perf.list
 RFS_FILELISTS := -f rtl/sar_rfs.f -f rtl/sar_rfs_chk.f
 RFS_HARNESS_SV := $(addprefix dv/rfs/harness/,sar_rfs_cover.sv sar_rfs_cover_bind.sv)
 RFS_ONLY ?=
+RFS_LABEL ?= rfs top
 RFS_ARGS ?=
 
 RFS_HARNESS_COMMON := \
@@ -62,22 +63,22 @@ rfs-top-build: rfs-top-build-sim rfs-top-build-verilator
 rfs-top-build-verilator:
 	@mkdir -p $(RFS_BUILD)/verilator
 	@$(RFS_VERILATOR_BUILD) > $(RFS_BUILD)/verilator/build.log 2>&1 \
-	  && echo "[pass] rfs top build, Verilator" \
+	  && echo "[pass] $(RFS_LABEL) build, Verilator" \
 	  || { tail -n 40 $(RFS_BUILD)/verilator/build.log; \
-	       echo "[FAIL] rfs top build, Verilator"; exit 1; }
+	       echo "[FAIL] $(RFS_LABEL) build, Verilator"; exit 1; }
 
 rfs-top-build-sim:
 	@mkdir -p $(RFS_SIM_BUILD)/sim
 	@$(RFS_SIM_VERILATE) > $(RFS_SIM_BUILD)/build.log 2>&1 \
-	  && echo "[pass] rfs top build, simulator" \
-	  || { tail -n 40 $(RFS_SIM_BUILD)/build.log; echo "[FAIL] rfs top build, simulator"; exit 1; }
+	  && echo "[pass] $(RFS_LABEL) build, simulator" \
+	  || { tail -n 40 $(RFS_SIM_BUILD)/build.log; echo "[FAIL] $(RFS_LABEL) build, simulator"; exit 1; }
 
 rfs-top-test: $(if $(filter simulator,$(RFS_SIM)),rfs-top-build-sim,rfs-top-build-verilator)
 	@$(RFS_SIM_BINARY) --list $(RFS_TOP_LIST) --jobs $(RFS_JOBS) --logs $(dir $(RFS_SIM_BINARY))logs \
 	  $(if $(RFS_ONLY),--only '$(RFS_ONLY)') $(RFS_ARGS) > $(dir $(RFS_SIM_BINARY))top.log 2>&1; \
 	  status=$$?; grep -E '^(FAIL|rfs top:|target )|^  error' $(dir $(RFS_SIM_BINARY))top.log; \
-	  if [ $$status -eq 0 ]; then echo "[pass] rfs top tests"; \
-	  else echo "[FAIL] rfs top tests, log in $(dir $(RFS_SIM_BINARY))top.log"; exit 1; fi
+	  if [ $$status -eq 0 ]; then echo "[pass] $(RFS_LABEL) tests"; \
+	  else echo "[FAIL] $(RFS_LABEL) tests, log in $(dir $(RFS_SIM_BINARY))top.log"; exit 1; fi
 
 rfs-top-perf: $(if $(filter simulator,$(RFS_SIM)),rfs-top-build-sim,rfs-top-build-verilator)
 	@$(RFS_SIM_BINARY) --list $(RFS_PERF_LIST) --jobs $(RFS_JOBS) --logs $(dir $(RFS_SIM_BINARY))perf \
