@@ -115,7 +115,10 @@ A start sets, at the end of cycle s:
   result visible in cycle s + 1 lands in the new open round.
 
 The counter registers, the frames, the round counts of the frame and the queue of closed rounds
-keep their values. The first instruction can issue in cycle s + 2, at timer 1.
+keep their values. The first instruction can issue in cycle s + 2, at timer 1, except after a
+start by trig_in in the cycle of a program-window write or of the first access cycle of a
+program-window read, which holds the program memory for that cycle, so the first instruction can
+issue in cycle s + 3.
 
 Issue
 -----
@@ -123,7 +126,7 @@ Issue
 Instructions issue in program order, at most one per cycle. The earliest issue cycle E of an
 instruction is the cycle after the previous instruction issued, or the third cycle after it when
 the previous instruction was a taken BRANCH or a taken LOOP (two bubbles). The first instruction of
-a run has E = s + 2. An instruction issues in the first cycle c >= E in which none of its stall
+a run has E = s + 2, or s + 3 in the case above. An instruction issues in the first cycle c >= E in which none of its stall
 or wait rules holds, and it takes effect at the end of cycle c. A halting instruction halts in
 that cycle instead. The table gives the rules that can hold an instruction back.
 

@@ -735,7 +735,10 @@ Outputs Model::State::step(const Inputs& in) {
 
   // core: start, stop and issue
   bool start = (apb_start || (trig_last && arm)) && state == kStopped;
-  bool window_busy = access && !in.pwrite && program_window && out.prdata_mask == 0;
+  // the program window holds the memory in the first cycle of a read and in a write that is
+  // carried out
+  bool window_busy = access && program_window &&
+                     (in.pwrite ? state == kStopped && in.pstrb == 0xF : out.prdata_mask == 0);
   Issue issue;
   // a stop acts in the cycle after its write
   bool stop_now = stop_pending;
