@@ -37,5 +37,8 @@ bind sar_rfs_core sar_rfs_core_chk u_core_chk (
     .frame_clear(frame.clear_core),
     .late(counters.late),
     .error(counters.error),
-    .done(counters.done)
+    .done(counters.done),
+    .upper(upper_q),
+    .upper_plus(upper_plus_q),
+    .upper_minus(upper_minus_q)
 );

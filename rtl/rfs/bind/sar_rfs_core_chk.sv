@@ -1,7 +1,9 @@
 module sar_rfs_core_chk
   import sar_rfs_pkg::*;
   import sar_rfs_core_pkg::*;
-(
+#(
+    localparam int unsigned UpperWidth = DistanceHighWidth - (WaitDelayWidth - TimeWidth)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -45,7 +47,11 @@ module sar_rfs_core_chk
 
     input logic late,
     input logic error,
-    input logic done
+    input logic done,
+
+    input logic [UpperWidth-1:0] upper,
+    input logic [UpperWidth-1:0] upper_plus,
+    input logic [UpperWidth-1:0] upper_minus
 );
 
   localparam int unsigned WaitCountWidth = TimeoutWidth + 1;
@@ -223,6 +229,15 @@ module sar_rfs_core_chk
       timeout
   ) |-> waited_q <= WaitCountWidth'(timeout))
   else $error("wait of %0d cycles past the timeout %0d", waited_q, timeout);
+
+  // timer distance
+  a_upper_plus :
+  assert property (@(posedge clk) disable iff (!rst_n) upper_plus == upper + 1'b1)
+  else $error("upper neighbour %0h of the distance is not %0h plus one", upper_plus, upper);
+
+  a_upper_minus :
+  assert property (@(posedge clk) disable iff (!rst_n) upper_minus == upper - 1'b1)
+  else $error("lower neighbour %0h of the distance is not %0h minus one", upper_minus, upper);
 
   // counter events
   a_late_error :

@@ -22,5 +22,9 @@ bind sar_rfs_frame sar_rfs_frame_chk u_frame_chk (
     .covered_z(frame.covered_z),
     .records(counters.records),
     .failed(counters.failed),
-    .invalid_set(counters.invalid_set)
+    .invalid_set(counters.invalid_set),
+    .sent_upper({g_type[TypeZ].sent_upper_q, g_type[TypeX].sent_upper_q}),
+    .sent_upper_next({g_type[TypeZ].sent_upper_next_q, g_type[TypeX].sent_upper_next_q}),
+    .covered_upper({g_type[TypeZ].covered_upper_q, g_type[TypeX].covered_upper_q}),
+    .covered_upper_next({g_type[TypeZ].covered_upper_next_q, g_type[TypeX].covered_upper_next_q})
 );

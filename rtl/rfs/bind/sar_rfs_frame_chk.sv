@@ -1,6 +1,8 @@
 module sar_rfs_frame_chk
   import sar_rfs_pkg::*;
-(
+#(
+    localparam int unsigned UpperWidth = RoundCountWidth - RecordRoundsWidth
+) (
     input logic clk,
     input logic rst_n,
 
@@ -24,7 +26,12 @@ module sar_rfs_frame_chk
 
     input types_t records,
     input types_t failed,
-    input logic   invalid_set
+    input logic   invalid_set,
+
+    input logic [Types-1:0][UpperWidth-1:0] sent_upper,
+    input logic [Types-1:0][UpperWidth-1:0] sent_upper_next,
+    input logic [Types-1:0][UpperWidth-1:0] covered_upper,
+    input logic [Types-1:0][UpperWidth-1:0] covered_upper_next
 );
 
   typedef logic [RoundCountWidth-1:0] count_t;
@@ -76,6 +83,20 @@ module sar_rfs_frame_chk
   a_current :
   assert property (1'b1 |=> current == $past(covered_x == sent_x && covered_z == sent_z))
   else $error("frame current differs from the registered compare");
+
+  // upper parts and their neighbours
+  for (genvar t = 0; t < Types; t++) begin : g_type
+    a_sent_upper :
+    assert property (sent_upper_next[t] == sent_upper[t] + 1'b1)
+    else $error("type %0d sent upper %0h, neighbour %0h", t, sent_upper[t], sent_upper_next[t]);
+
+    a_covered_upper :
+    assert property (covered_upper_next[t] == covered_upper[t] + 1'b1)
+    else
+      $error(
+          "type %0d covered upper %0h, neighbour %0h", t, covered_upper[t], covered_upper_next[t]
+      );
+  end
 
   // frame-invalid
   a_invalid_set :
