@@ -34,3 +34,8 @@ mutants-proofs: $(addprefix mutants-proof-,$(MUTANT_PROOFS))
 mutants-proof-%:
 	$(call checked,mutant $* equal from reset,build/eqy/$*.log,\
 	  cd dv/mutants/eqy && timeout 1800 $(SBY) -f -d ../../../build/eqy/$* $*.sby)
+
+# the sequencer's survivors proved equal to the product
+RFS_MUTANT_PROOFS := r02 r03 r18
+.PHONY: mutants-proofs-rfs
+mutants-proofs-rfs: $(addprefix mutants-proof-,$(RFS_MUTANT_PROOFS))

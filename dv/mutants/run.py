@@ -16,6 +16,8 @@ MAX_WAIVERS = 2
 
 # compiler diagnostics take the form file:line: error: text
 BUILD_ERROR = re.compile(r'^\S+:\d+: error:', re.M)
+# a harness build log holds the elaboration errors of the simulator
+BUILD_LOG_ERROR = re.compile(r'^%Error', re.M)
 # the harnesses' lines for a case stopped on wall-clock time or by a signal
 WALL_TIMEOUT = re.compile(r'no result after \d+ s|ended by signal')
 
@@ -51,14 +53,16 @@ def run_test(tree, test, limit):
     logs = []
     for path in sorted(glob.glob(os.path.join(tree, 'build', '**', '*.log'), recursive=True)):
         with open(path, errors='replace') as log:
-            logs.append(log.read())
-    for text in logs:
+            logs.append((path, log.read()))
+    for path, text in logs:
         match = BUILD_ERROR.search(text)
+        if not match and os.path.basename(path) == 'build.log':
+            match = BUILD_LOG_ERROR.search(text)
         if match:
             return 'no-build', text[match.start():].split('\n', 1)[0]
     # a case that a harness ended on wall-clock time is no kill, unlike its cycle watchdog
     timeouts = []
-    for text in logs:
+    for _, text in logs:
         for match in re.finditer(r'^.*\b(error|fatal|fail)\b.*$', text, re.M | re.I):
             if WALL_TIMEOUT.search(match.group(0)):
                 timeouts.append(match.group(0).strip())
