@@ -303,7 +303,10 @@ module sar_uf_commit
 
   assign winner = a_wins ? root_a : root_b;
   assign loser = a_wins ? root_b : root_a;
-  assign merged_size = root_a.rec.size + root_b.rec.size;
+  // The size of root b is taken from the registers on either side of its snoop and the sum is
+  // picked after it, so the adder does not wait for the vertex compares.
+  assign merged_size = b_is_update ? root_a.rec.size + update_q.rec.size :
+      root_a.rec.size + root_b_q.rec.size;
 
   always_comb begin
     merged = winner.rec;
