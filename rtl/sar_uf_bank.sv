@@ -70,6 +70,7 @@ module sar_uf_bank
   logic use_read;
   logic use_writeback;
   logic use_compress;
+  logic writeback_first;
   logic writeback_turn_q;
 
   // access stage
@@ -161,7 +162,10 @@ module sar_uf_bank
   assign use_read = any_read && !use_writeback;
   assign use_compress = !any_read && !writeback_request && compress_enable && queue_count_q != '0;
 
-  assign read_grant = use_read ? read_pick : '0;
+  // A picked slot always has a request, so the grant leaves out the request OR and waits for the
+  // write-back terms alone.
+  assign writeback_first = writeback_request && (writeback_urgent || writeback_turn_q);
+  assign read_grant = writeback_first ? '0 : read_pick;
   assign writeback_issue = use_writeback;
 
   always_ff @(posedge clk) begin
