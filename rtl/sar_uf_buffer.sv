@@ -49,7 +49,9 @@ module sar_uf_buffer
   uf_rec_t rec_q[DEPTH];
 
   logic [DEPTH-1:0] free;
+  logic [DEPTH-1:0] first_span;
   logic [DEPTH-1:0] first;
+  logic [DEPTH-1:0] second_span;
   logic [DEPTH-1:0] second;
   logic [DEPTH-1:0] after_first;
   logic [DEPTH-1:0] after_second;
@@ -85,28 +87,28 @@ module sar_uf_buffer
     return result;
   endfunction
 
-  // First bit of a vector at or above a start mask, wrapping around. The masks are built by
-  // prefix OR and not by subtraction, so that synthesis cannot share one subtractor between
-  // the candidates behind the late placement select.
-  function automatic logic [DEPTH-1:0] first_from(logic [DEPTH-1:0] vector,
-                                                  logic [DEPTH-1:0] start);
+  // Bits from the first bit of a vector at or above a start mask, wrapping around. The masks
+  // are built by prefix OR and not by subtraction, so that synthesis cannot share one
+  // subtractor between the candidates behind the late placement select.
+  function automatic logic [DEPTH-1:0] span_from(logic [DEPTH-1:0] vector, logic [DEPTH-1:0] start);
     logic [DEPTH-1:0] upper;
-    logic [DEPTH-1:0] span;
     upper = vector & start;
-    span  = (|upper) ? at_and_above(upper) : at_and_above(vector);
-    return span & ~(span << 1);
+    return (|upper) ? at_and_above(upper) : at_and_above(vector);
   endfunction
 
   // Records are placed round-robin over the free entries, so a clean entry stays for a
   // full turn of the buffer before it is given up. The record of root a goes first and that of
   // root b second, whichever of them wins a union, so that the placement does not wait for the
   // union choice. The first two free entries are found from registers, and the commit supplies
-  // the entries that already hold its records.
+  // the entries that already hold its records. The span of each pick holds its own bit and those
+  // above it, so the start mask of the next pick is read off the span without a second prefix OR.
   always_comb begin
-    first = first_from(free, next_q);
-    after_first = at_and_above(first) << 1;
-    second = first_from(free & ~first, after_first);
-    after_second = at_and_above(second) << 1;
+    first_span = span_from(free, next_q);
+    first = first_span & ~(first_span << 1);
+    after_first = first_span << 1;
+    second_span = span_from(free & ~first, after_first);
+    second = second_span & ~(second_span << 1);
+    after_second = second_span << 1;
   end
 
   always_comb begin
