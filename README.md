@@ -48,7 +48,7 @@ minutes), `make equiv` proves the synthesized and routed netlists equal to the R
 (about 50 minutes), and `make gate-sim` and `make gate-test` simulate the synthesized netlist.
 Which tool runs each step, and their versions, are in `tools/README.rst`.
 
-## Release 1.0
+## Release 1.0.1
 
 Synthesis writes two netlists. The flat netlist gives the timing of the full-size design. The
 release netlist keeps the eight units as modules with the ports of their RTL, and it is the one
@@ -62,18 +62,42 @@ and the layout keeps the unit modules and ports, so the routed netlist is proved
 | check | netlist | result | make target |
 |---|---|---|---|
 | synthesis timing, slow corner | flat | no failing endpoint | `synth` |
-| synthesis timing, slow corner | units kept | 27 failing endpoints before buffering, see known issues | `synth` |
+| synthesis timing, slow corner | units kept | no failing endpoint | `synth` |
 | layout: routing, DRC, setup and hold at both corners | units kept | met | `pnr` |
 | equivalence, 8 units and the top | units kept, synthesized | proved | `equiv` |
-| equivalence, 8 units and the top | units kept, routed | proved | `equiv` |
+| equivalence, 8 units and the top | units kept, routed | 8 units proved, the top fails, see known issues | `equiv` |
 | from unknown values, control outputs known after reset, 12 records | units kept, synthesized | passes | `gate-sim` |
 | top-level test against the model, incidence check, backpressure | units kept, synthesized | passes | `gate-test` |
 | gate-level simulation of the routed netlist | routed | not run | none |
-| top-level tests, coverage, formal, mutants | RTL | pass in CI | `ci` |
+| lint, elaboration, unit and top-level tests, formal proofs of `sar_uf` | RTL | pass | `lint`, `elab`, `test`, `formal-sar_uf_*` |
+| coverage, mutants, formal proofs of `sar_seq` | RTL | passed for release 1.0, not run again | `ci` |
 
-The release figures below were measured on commit 7a64572 in a fresh clone. The commits after it
-change documents and the gate-level file lists only, and `make gate-sim` and `make gate-test` were
-run again on them with the same results.
+The figures of `synth`, `pnr`, `equiv`, `gate-sim` and `gate-test` below were measured on commit
+e670189, and the RTL checks of the table were run on the same commit. The logs of the unit
+testbenches and of the 42 top-level tests, with their cycle counts, are identical to those of the
+commit before the change. The figures of `top-perf` and `coverage` were measured for release
+1.0 on commit 7a64572 and were not run again, and neither were the mutants and the formal proofs
+of `sar_seq`.
+
+### Changes in 1.0.1
+
+These changes mend the timing of the release netlist in the RTL of `sar_uf` and keep the value
+of every register in every cycle. In release 1.0 the run that keeps the units left 27 endpoints of
+`sar_uf` failing at the ideal clock, 26 of them behind the union size of the commit stage and one
+behind the read grant of a bank. A unit kept in place must drive every port of its RTL, so
+`sar_uf` keeps the size field of the new record in its responses, which neither client reads and
+the flat run removes. By the layout estimate, the path from the held root b through its snoop
+and the size adder into these response registers had 5.6 ps to spare, and synthesis built the
+snoop select and a ripple adder just fast enough for it. At the ideal clock the same logic left
+the paths into the buffer records 56.5 ps short. Three changes shorten the paths that were left
+with the least margin:
+
+- The commit adds the size of root b as held and as broadcast by the previous commit, and picks
+  the sum once the snoop is known, so the adder starts from registers.
+- A bank gates its read grant with the write-back terms alone, because a picked slot always has a
+  request.
+- The forwarding buffer reads the start mask of each placement pick off the span that the pick
+  has built, with one prefix OR per pick instead of two.
 
 ## Measured results
 
@@ -88,19 +112,19 @@ run again on them with the same results.
 | line coverage of the RTL by the top-level tests | 98.5% (2,533 of 2,571) | 90% | `coverage` |
 | branch coverage of the RTL by the top-level tests | 98.6% (1,345 of 1,364) | 90% | `coverage` |
 | test-plan cover points hit | 31 of 31 | all | `coverage` |
-| worst setup slack in synthesis, flat, slow corner, ideal clock before buffering | +59.0 ps (input `s_axis_tdata[97]` to `u_ingest.beat_next_q`) | 0 ps or more | `synth` |
-| failing endpoints in synthesis, flat | 0 | 0 | `synth` |
-| worst setup slack inside a unit, flat | +141.9 ps (`sar_uf` slot vertex to slot state) | 0 ps or more | `synth` |
-| layout estimate of synthesis, flat and units kept | met by 10 ps and 5 ps | met | `synth` |
-| cells and area, units kept | 242,531 cells, 49,277 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
-| layout: worst setup slack, WC and BC | +87.3 ps, +529.3 ps | 0 ps or more | `pnr` |
-| layout: worst hold slack, WC and BC | +58.6 ps, +10.4 ps | 0 ps or more | `pnr` |
-| layout: rst_n setup slack, WC and BC | +95.4 ps, +529.3 ps | 0 ps or more | `pnr` |
-| layout: rst_n hold slack, WC and BC | +138.3 ps, +45.5 ps | 0 ps or more | `pnr` |
+| worst setup slack in synthesis, flat, slow corner, ideal clock before buffering | +25.8 ps (`sar_uf` context state to slot state) | 0 ps or more | `synth` |
+| worst setup slack in synthesis, units kept, the same timing | +8.3 ps (`sar_uf` slot vertex to slot state) | 0 ps or more | `synth` |
+| failing endpoints in synthesis, flat and units kept | 0, 0 | 0 | `synth` |
+| layout estimate of synthesis, flat and units kept | met by 10 ps and 1 ps | met | `synth` |
+| cells and area, units kept | 242,115 cells, 49,260 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
+| layout: worst setup slack, WC and BC | +143.0 ps, +565.2 ps | 0 ps or more | `pnr` |
+| layout: worst hold slack, WC and BC | +45.9 ps, +11.4 ps | 0 ps or more | `pnr` |
+| layout: rst_n setup slack, WC and BC | +170.1 ps, +565.2 ps | 0 ps or more | `pnr` |
+| layout: rst_n hold slack, WC and BC | +210.5 ps, +88.3 ps | 0 ps or more | `pnr` |
 | layout: ports with a minimum and a maximum delay | 478 of 478 | all | `pnr` |
 | layout: router DRC, antenna violations, unrouted nets | 0, 0, 0 | 0 | `pnr` |
-| layout: die area, utilization | 129,204 um2, 42.3% | none | `pnr` |
-| equivalence proofs passed, synthesized and routed | 9 of 9, 9 of 9 | all | `equiv` |
+| layout: die area, utilization | 129,161 um2, 42.4% | none | `pnr` |
+| equivalence proofs passed, synthesized and routed | 9 of 9, 8 of 9 | all | `equiv` |
 | gate-level test at 0.3%: windows checked against the model | 12 of 12 | all | `gate-test` |
 
 ## Known issues
@@ -108,12 +132,19 @@ run again on them with the same results.
 Each line is a check that fails or was not run, a missed target, a feature not yet built, or a
 weakness found by reasoning.
 
-- In the synthesis of the release netlist, where the units are kept in place, 27 endpoints of
-  `sar_uf` (`u_commit.root_b_q` to `u_buffer.rec_q` and `rsp_q`) miss the clock by up to 56.5 ps,
-  timed with an ideal clock before buffering. The layout estimate meets the clock by 5 ps, the
-  routed design meets it at both corners, and the flat run meets these paths by more than 140 ps.
-  They were not mended in the RTL for this release.
-- Hold slack at the fast corner is +10.4 ps after the layout's hold repair, a thin margin.
+- The proof of the routed top, with the units as black boxes, fails at the input
+  `grow_edge.req_wdata[6]` of `u_graph`. The layout's repair feeds that pin through an inverter
+  from bit 13 of `u_grow`'s `edges.req_wdata`, in place of bit 6. Inside the routed `sar_grow`,
+  bit 13 is a copy of bit 5 and bit 6 is its complement, so the netlist is right, but the proof of
+  the top cannot see into `u_grow`. With that pin fed from bit 6 in a copy of the netlist, the
+  same proof passes. The layout settings keep buffers and logic off the units' ports, not such a
+  repair between two units.
+- The synthesis of the release netlist meets the ideal clock by 8.3 ps and its layout estimate by
+  1 ps, a thin margin. Synthesis trades the spare time of a unit kept in place for area, so an
+  edit of `sar_uf` moves these paths by tens of picoseconds either way. Subsets and other
+  equivalent forms of the 1.0.1 changes left between 1 and 677 endpoints failing at the ideal
+  clock, in `sar_uf` and also in other units, which they do not touch.
+- Hold slack at the fast corner is +11.4 ps after the layout's hold repair, a thin margin.
 - The root-table data proofs (root, merge, flags) are bounded at depth 16 at 8 vertices and
   2 lanes. The depth that covers every hazard cover plus the unite bound of 18 cycles is 32 for
   the partition tasks and 37 for the lifecycle tasks, and two attempts (abc bmc3, then smtbmc
