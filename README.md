@@ -69,15 +69,15 @@ and the layout keeps the unit modules and ports, so the routed netlist is proved
 | from unknown values, control outputs known after reset, 12 records | units kept, synthesized | passes | `gate-sim` |
 | top-level test against the model, incidence check, backpressure | units kept, synthesized | passes | `gate-test` |
 | gate-level simulation of the routed netlist | routed | not run | none |
-| lint, elaboration, unit and top-level tests, formal proofs of `sar_uf` | RTL | pass | `lint`, `elab`, `test`, `formal-sar_uf_*` |
-| coverage, mutants, formal proofs of `sar_seq` | RTL | passed for release 1.0, not run again | `ci` |
+| lint, elaboration, unit and top-level tests, coverage, formal proofs of `sar_uf` | RTL | pass | `lint`, `elab`, `test`, `coverage`, `formal-sar_uf_*` |
+| mutants, formal proofs of `sar_seq` | RTL | passed for release 1.0, not run again | `ci` |
 
-The figures of `synth`, `pnr`, `equiv`, `gate-sim` and `gate-test` below were measured on commit
-e670189, and the RTL checks of the table were run on the same commit. The logs of the unit
-testbenches and of the 42 top-level tests, with their cycle counts, are identical to those of the
-commit before the change. The figures of `top-perf` and `coverage` were measured for release
-1.0 on commit 7a64572 and were not run again, and neither were the mutants and the formal proofs
-of `sar_seq`.
+The figures of `synth`, `pnr`, `equiv`, `gate-sim`, `gate-test` and `coverage` below were
+measured on the RTL of commit e670189, and the RTL checks of the table were run on it too. The
+logs of the unit testbenches and of the 42 top-level tests, with their cycle counts, are identical
+to those of commit b0d1237, before the change. The figures of `top-perf` were measured for release
+1.0 on commit 7a64572 and were not run again, and neither were the mutants and the formal proofs of
+`sar_seq`.
 
 ### Changes in 1.0.1
 
@@ -92,8 +92,8 @@ snoop select and a ripple adder just fast enough for it. At the ideal clock the 
 the paths into the buffer records 56.5 ps short. Three changes shorten the paths that were left
 with the least margin:
 
-- The commit adds the size of root b as held and as broadcast by the previous commit, and picks
-  the sum once the snoop is known, so the adder starts from registers.
+- The commit stage adds the size of root b as held and as broadcast by the previous commit, and
+  picks the sum once the snoop is known, so the adder starts from registers.
 - A bank gates its read grant with the write-back terms alone, because a picked slot always has a
   request.
 - The forwarding buffer reads the start mask of each placement pick off the span that the pick
@@ -109,8 +109,8 @@ with the least margin:
 | median latency at 0.1% | 570 cycles | none | `top-perf` |
 | windows at 1% matching the model or flagged failed | 2,000 of 2,000 | all | `top-perf` |
 | failed fraction at 1% (nearly all on the edge store) | 0.74 | reported | `top-perf` |
-| line coverage of the RTL by the top-level tests | 98.5% (2,533 of 2,571) | 90% | `coverage` |
-| branch coverage of the RTL by the top-level tests | 98.6% (1,345 of 1,364) | 90% | `coverage` |
+| line coverage of the RTL by the top-level tests | 98.5% (2,535 of 2,573) | 90% | `coverage` |
+| branch coverage of the RTL by the top-level tests | 98.6% (1,347 of 1,366) | 90% | `coverage` |
 | test-plan cover points hit | 31 of 31 | all | `coverage` |
 | worst setup slack in synthesis, flat, slow corner, ideal clock before buffering | +25.8 ps (`sar_uf` context state to slot state) | 0 ps or more | `synth` |
 | worst setup slack in synthesis, units kept, the same timing | +8.3 ps (`sar_uf` slot vertex to slot state) | 0 ps or more | `synth` |
