@@ -3,12 +3,15 @@ include dv/model/model.mk
 include dv/harness/harness.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
+include dv/rfs/model/rfs_model.mk
+include dv/rfs/harness/rfs.mk
+include dv/rfs/system/rfs_system.mk
 
 .DEFAULT_GOAL := all
 
 # shipped builds: top, file list stem (rtl/STEM.f, rtl/STEM_syn.f), parameters and the units
 # that synthesis keeps in place for the layout and the proofs
-BUILDS ?= sar_ufd
+BUILDS ?= sar_ufd sar_rfs
 sar_ufd.units := sar_ingest sar_seq sar_graph sar_grow sar_uf sar_peel sar_commit sar_csr
 
 build_top = $(or $($(1).top),$(1))
@@ -16,7 +19,7 @@ build_list = $(or $($(1).list),rtl/$(1))
 build_sdc = $(or $($(1).sdc),syn/$(call build_top,$(1)).sdc)
 
 UNIT_BENCHES := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
-TOP_TESTS ?= model-check top-test
+TOP_TESTS ?= model-check top-test rfs-model-check rfs-top-test rfs-system-test
 
 .PHONY: all ci lint test elab synth coverage model-check no-unit-benches
 
@@ -29,9 +32,18 @@ ci:
 	  $(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target $$goals || status=1; \
 	done; exit $$status
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-headers
 lint-%:
 	$(call lint_build,$*,$(call build_list,$*).f,$(call build_top,$*),$($*.params))
+
+# the register headers compile as C and as C++ without a warning
+REG_HEADERS := $(sort $(wildcard sw/*.h))
+.PHONY: lint-headers
+lint-headers:
+	$(call checked,register headers,build/lint/headers.log,\
+	  test -n "$(REG_HEADERS)" && for header in $(REG_HEADERS); do \
+	    $(CC) -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c $$header && \
+	    $(CXX) -std=c++17 -Wall -Wextra -Werror -fsyntax-only -x c++ $$header || exit 1; done)
 
 test: $(if $(UNIT_BENCHES),$(addprefix unit-,$(UNIT_BENCHES)),no-unit-benches) $(TOP_TESTS)
 unit-%:
@@ -62,7 +74,7 @@ gate-sim:
 gate-test:
 	$(call gate_test,dv/gate/harness.f,sar_ufd,$(SYNTH_ROOT)/sar_ufd/units/sar_ufd.v,$(GATE_ROOT)/sar_ufd/harness,$(HARNESS_CXX),$(HARNESS_CFLAGS),dv/tests/cases/gate.list)
 
-coverage: top-coverage
+coverage: top-coverage rfs-coverage
 
 model-check:
 	$(call checked,model self-test,$(MODEL_DIR)/test.log,$(MAKE) --no-print-directory model-test)

@@ -113,6 +113,15 @@ or is a waived survivor. A survivor must be answered by a new test that kills it
 equivalent to the product by a formal equivalence check (eqy or mcy). At most two rows may carry a
 waiver, and its reason cites that proof.
 
+A harness that runs several cases stops a case that passes its wall-clock limit and says so with
+``no result after N s``. Such a line counts as a timeout, and a case that failed on a check counts
+as a kill even when another case timed out. An ``%Error`` in a simulator's build log is a build
+error.
+
+The scripts serve every block of the repository. ``--block`` names the block (``sar_ufd`` by
+default), which selects its table, its RTL folder, its seed and the test of each unit. The
+sequencer's rows are described in the Sarissa-RFS mutation testing document.
+
 The rows can also be run by hand, by id::
 
    python3 dv/mutants/run.py m04 m17
