@@ -63,6 +63,11 @@ synth-%:
 pnr: synth-sar_ufd
 	$(call pnr_build,sar_ufd,sar_ufd,syn/config.mk,$(call build_sdc,sar_ufd),$(SYNTH_ROOT)/sar_ufd/units/sar_ufd.v,$(sar_ufd.units))
 
+# layout of the sequencer from its flat netlist, outside CI
+.PHONY: pnr-sar_rfs
+pnr-sar_rfs: synth-sar_rfs
+	$(call pnr_build,sar_rfs,sar_rfs,syn/rfs_config.mk,$(call build_sdc,sar_rfs),$(SYNTH_ROOT)/sar_rfs/sar_rfs.v,)
+
 # release checks of the netlists, outside CI
 .PHONY: equiv gate-sim gate-test
 equiv:
