@@ -26,7 +26,7 @@ TOP_TESTS ?= model-check top-test rfs-model-check rfs-top-test rfs-system-test
 all: lint test elab
 
 # everything CI runs, one group after the other so that the heavy groups do not share the cores
-CI_GROUPS := "check-tools lint elab test" coverage formal mutants
+CI_GROUPS := "check-tools lint elab test" coverage formal formal-rfs mutants
 ci:
 	@status=0; for goals in $(CI_GROUPS); do \
 	  $(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target $$goals || status=1; \
@@ -72,6 +72,11 @@ pnr-sar_rfs: synth-sar_rfs
 .PHONY: equiv gate-sim gate-test
 equiv:
 	$(call equiv_build,sar_ufd,$(call build_list,sar_ufd)_syn.f,sar_ufd,$(sar_ufd.params),$(call build_sdc,sar_ufd),rst_n=0,$(sar_ufd.units),$(SYNTH_ROOT)/sar_ufd/units/sar_ufd.v,$(PNR_ROOT)/sar_ufd/results/asap7/sar_ufd/base/6_final.v)
+
+# the sequencer's netlists are proved flat, since they keep no units
+.PHONY: equiv-sar_rfs
+equiv-sar_rfs:
+	$(call equiv_build,sar_rfs,$(call build_list,sar_rfs)_syn.f,sar_rfs,,$(call build_sdc,sar_rfs),rst_n=0,,$(SYNTH_ROOT)/sar_rfs/sar_rfs.v,$(PNR_ROOT)/sar_rfs/results/asap7/sar_rfs/base/6_final.v)
 
 gate-sim:
 	$(call gate_sim,dv/gate/tb.f,tb_gate,$(SYNTH_ROOT)/sar_ufd/units/sar_ufd.v,$(GATE_ROOT)/sar_ufd/sim,1)

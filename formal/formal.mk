@@ -18,7 +18,6 @@ FORMAL_PROOFS := \
   formal/seq/sar_seq.sby:cover
 
 include formal/rfs/rfs_formal.mk
-FORMAL_PROOFS += $(FORMAL_PROOFS_RFS)
 
 formal_file = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))
@@ -31,10 +30,14 @@ formal_result = $(strip \
   $(if $(filter cover,$(call formal_mode,$(1))),covered))
 
 FORMAL_TARGETS := $(foreach proof,$(FORMAL_PROOFS),formal-$(call formal_name,$(proof)))
+FORMAL_TARGETS_RFS := $(foreach proof,$(FORMAL_PROOFS_RFS),formal-$(call formal_name,$(proof)))
 
-.PHONY: formal formal-sva $(FORMAL_TARGETS)
+.PHONY: formal formal-sva formal-rfs formal-sva-rfs $(FORMAL_TARGETS) $(FORMAL_TARGETS_RFS)
 
-formal: $(FORMAL_TARGETS) formal-sva formal-sva-rfs
+# each block's proofs run as a group of their own, so that they do not share the cores and time
+# out for it
+formal: $(FORMAL_TARGETS) formal-sva
+formal-rfs: $(FORMAL_TARGETS_RFS) formal-sva-rfs
 
 # SymbiYosys exits 0 only on PASS, so a failed, undecided, timed-out or crashed run fails here
 define formal_rule
@@ -47,7 +50,7 @@ formal-$(call formal_name,$(1)):
 	@echo "  $(call formal_name,$(1)): $$$$(cut -d ' ' -f 3 $(FORMAL_BUILD)/$(call formal_name,$(1))/status) s"
 endef
 
-$(foreach proof,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(proof))))
+$(foreach proof,$(FORMAL_PROOFS) $(FORMAL_PROOFS_RFS),$(eval $(call formal_rule,$(proof))))
 
 # the checker of the root-table proof properties on the unit testbench
 formal-sva:

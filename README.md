@@ -175,3 +175,110 @@ weakness found by reasoning.
   timestamp ages open.
 - At 1% noise about three quarters of windows fail on the boundary-edge store, as the
   specification expects for a store of 1,024 entries. Those windows carry no correction.
+
+# Sarissa-RFS
+
+Sarissa-RFS is the readout and feedback sequencer of one logical qubit, the distance-13 surface-code
+patch of 337 qubits that two Sarissa-UFD decoders serve. It plays a stored program that places
+pulse events on 16 ports at exact clock cycles, discriminates IQ readout results into measurement
+bits, packs the check results of each round into the round beats of the X-type and the Z-type
+decoder, keeps the Pauli frame from their records, and branches on measurements and on the frame
+with a fixed, short latency. It is usable alone: with the round masters always ready and no
+records, every other function works. Its build holds none of the decoder's units.
+
+```
+ s_iq --> sar_rfs_disc --results--> sar_rfs_result <--conditions-- sar_rfs_core --> sar_rfs_event --> ev_*
+                |                                                  |   ^   (program, timer, cursor)
+                +--> sar_rfs_round --> m_syn_x, m_syn_z            |   |
+                          ^ ROUND pending                          |   | frame current, invalid
+                          +----------------------------------------+   |
+ s_rec_x, s_rec_z --> sar_rfs_frame -----------------------------------+      APB <--> sar_rfs_csr
+```
+
+## Features
+
+- Program memory of 4,096 instructions of 64 bits (EVENT, WAIT, ROUND, BRANCH, SET, LOOP, SYNC,
+  FRAME CLEAR, HALT), one instruction per cycle in straight-line code, two bubbles after a taken
+  branch, a 48-bit timer and a time cursor, 8 counter registers, waits with a timeout.
+- 16 event ports of 8 entries, each event on its port in exactly its programmed cycle, a late
+  check at enqueue, a horizon of 2^14 cycles, flush on an error halt or a stop, draining after HALT.
+- Measurement and frame feedback with asap placement: an asap event lands 13 cycles after the IQ
+  beat that ends a measurement wait on the taken path, and 7 cycles after the record that makes
+  the frame current.
+- IQ slave taking one beat per cycle, per-qubit linear discriminator with exact 16 x 16 products
+  and a 32-bit threshold in a table of 337 entries, a fixed result latency of 6 cycles.
+- Round assembly for both check types with completion or deadline closing, missing checks filled
+  from the previous round, rounds formed from data through the X-type incidence or the lattice
+  turned by 90 degrees, round indexes per run, a queue of 16 rounds per decoder and overrun
+  accounting.
+- X and Z Pauli frames from the decoders' records through the turn, rounds covered against rounds
+  sent, frame-current and frame-invalid, FRAME CLEAR, read-back over APB.
+- APB4 registers, program, group and table windows with their access rules, 12 saturating
+  counters, sticky status and an interrupt; C header in `sw/sar_rfs_regs.h`.
+
+The documents are in `doc/rfs/`: the specification, the interface (ports, formats, instruction
+encoding, registers and where requests meet), the microarchitecture, the verification plan with
+its cover points, the formal proofs, the mutants and the design review.
+
+## Running
+
+`make ci` runs the sequencer's checks with the decoder's. The sequencer's own targets are
+`lint-sar_rfs`, `elab-sar_rfs`, `unit-rfs_lattice` (the lattice self-check), `rfs-model-check`
+(the model's self-test), `rfs-top-test` (the top-level list against the model, 25 cases),
+`rfs-system-test` (the sequencer with two decoders), `rfs-coverage`, `formal-rfs` (the proofs,
+and their properties on the top-level list) and `mutants-rfs`. Outside CI, `make rfs-top-perf`
+runs the standard round program for 10,000 rounds, `make rfs-system-long` runs longer memory
+experiments, `make mutants-proofs-rfs` proves the equal mutants, `make synth-sar_rfs` synthesizes
+the block, `make pnr-sar_rfs` lays it out at both corners from the flat netlist (about 8
+minutes), and `make equiv-sar_rfs` proves the synthesized and routed netlists equal to the RTL.
+
+## Measured results
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| events at their programmed cycle in the standard round program, 10,000 rounds at 575 cycles | 960,000 of 960,000, none late | all, none late | `rfs-top-perf` |
+| measurement feedback, IQ beat to the asap event, taken path | 13 cycles | 16 | `rfs-top-test` |
+| measurement feedback, path not taken | 11 cycles | 16 | `rfs-top-test` |
+| frame feed-forward, record to the asap frame-conditioned event | 7 cycles | 12 | `rfs-top-test` |
+| round latency, last check beat to the round beat valid, each type | 7 cycles | 8 | `rfs-top-test`, `rfs-top-perf` |
+| round latency of a round from data | 7 cycles | 16 | `rfs-top-test` |
+| cycles with s_iq_tready low outside reset | 0 | 0 | `rfs-top-test` |
+| logical outcomes of memory experiments at 0.1% and 0.3% matching the sampled errors, both bases | 6 of 6 runs, all checked | all | `rfs-system-test` |
+| line coverage of the sequencer's RTL by the top-level list | 97.8% (664 of 679) | 90% | `rfs-coverage` |
+| branch coverage | 97.1% (264 of 272) | 90% | `rfs-coverage` |
+| test-plan cover points hit | 50 of 50 | all | `rfs-coverage` |
+| mutants killed or proved equal | 27 killed, 3 proved equal, none waived | all | `mutants-rfs`, `mutants-proofs-rfs` |
+| worst setup slack in synthesis, slow corner, ideal clock before buffering | +41.3 ps (`u_round` round index increment) | 0 ps or more | `synth-sar_rfs` |
+| failing endpoints in synthesis | 0 | 0 | `synth-sar_rfs` |
+| layout estimate of synthesis | met by 66 ps | met | `synth-sar_rfs` |
+| cells and area | 79,273 cells (17,256 registers), 25,924 um2 with 8 SRAM macros (14,791 um2) | none | `synth-sar_rfs` |
+| layout: worst setup slack, WC and BC | +47.8 ps, +478.7 ps | 0 ps or more | `pnr-sar_rfs` |
+| layout: worst hold slack, WC and BC | +42.1 ps, +24.2 ps | 0 ps or more | `pnr-sar_rfs` |
+| layout: rst_n setup slack, WC and BC | +92.8 ps, +478.7 ps | 0 ps or more | `pnr-sar_rfs` |
+| layout: rst_n hold slack, WC and BC | +126.3 ps, +51.6 ps | 0 ps or more | `pnr-sar_rfs` |
+| layout: ports with a minimum and a maximum delay | 1,595 of 1,595 | all | `pnr-sar_rfs` |
+| layout: router DRC, antenna violations, unrouted nets | 0, 0, 0 | 0 | `pnr-sar_rfs` |
+| layout: die area, utilization | 76,790 um2 (277.1 um square), 38.3% | none | `pnr-sar_rfs` |
+
+## Known issues
+
+Each line is a check that fails or was not run, a missed target, a feature not yet built, or a
+weakness found by reasoning.
+
+- The sequencer's netlists have not been simulated at gate level, and no gate-level harness of
+  the sequencer exists yet.
+- The ordering invariants of the event-queue proof close only in about 700 s, so `make formal`
+  checks them to depth 7, and the proof of the watched event rests on them. The watched event is
+  proved on ports 0 and 1; all 16 ports are covered by the accounting proof. The parity and turn of
+  a round from data, the round queues and the core's time, cursor, stall and late rules are
+  checked in simulation only.
+- Counter saturation needs 2^32 - 1 increments and the wait counter's stop at its largest value
+  needs a wait of about 2^32 cycles, so neither is reached in simulation. These two lines and the
+  package's elaboration-time functions are the uncovered lines of the coverage figure.
+- A record taken after a frame clear for rounds sent before the clear makes rounds covered exceed
+  rounds sent, and the frame is then not current until the next clear, as the specification
+  states. A decoder must be idle when software clears the frame.
+- The counts of the frame and the cursor distance wrap after 2^32 rounds and 2^48 cycles, which
+  the specification does not model.
+- The system test uses a phenomenological error model without hook errors, and its final data
+  round has no measurement error. In the other basis the run is ended by a final check round.
