@@ -1,3 +1,12 @@
+# Sarissa IP
+
+This repository holds two blocks of the Sarissa IP family for the real-time decoding ASIC of a
+superconducting quantum processor, each usable alone with its own top, file lists, documents
+and tests: the decoder Sarissa-UFD (top `sar_ufd`, documents in `doc/`) and the readout
+and feedback sequencer Sarissa-RFS (top `sar_rfs`, documents in `doc/rfs/`). `make ci` runs the
+checks of both, and `.ci/run` installs what they need and calls it. Which tool runs each step, and
+their versions, are in `tools/README.rst`.
+
 # Sarissa-UFD
 
 Sarissa-UFD is a streaming weighted union-find decoder for one check type of a distance-13 rotated
