@@ -124,11 +124,12 @@ Issue
 -----
 
 Instructions issue in program order, at most one per cycle. The earliest issue cycle E of an
-instruction is the cycle after the previous instruction issued, or the third cycle after it when
-the previous instruction was a taken BRANCH or a taken LOOP (two bubbles). The first instruction of
-a run has E = s + 2, or s + 3 in the case above. An instruction issues in the first cycle c >= E in which none of its stall
-or wait rules holds, and it takes effect at the end of cycle c. A halting instruction halts in
-that cycle instead. The table gives the rules that can hold an instruction back.
+instruction is the cycle after the previous instruction issued, or the third cycle after it when the
+previous instruction was a taken BRANCH or a taken LOOP (two bubbles). The first instruction of a
+run has E = s + 2, or s + 3 in the case above. An instruction issues in the first cycle c >= E in
+which none of its stall or wait rules holds, and it takes effect at the end of cycle c. A halting
+instruction halts in that cycle instead. The table gives the rules that can hold an instruction
+back.
 
 ================ =========================================================================
 instruction      it stalls or waits in cycle c while
@@ -245,12 +246,13 @@ program counter is that of the halting instruction, 4,096 for cause address, and
 the address of the next instruction to issue (the HALT for a stop while draining). Illegal
 instructions are listed with the encoding in the interface description.
 
-After HALT the core is DRAINING from cycle h + 1 and STOPPED from the first cycle d > h such that
-in cycle d - 1 no port holds an event and no ROUND is pending. The last event of the run is on its
-port in cycle d - 1 or earlier, and d = h + 1 when nothing is left in cycle h. Every other halt leaves the core STOPPED from h + 1 and flushes: an event whose time is at
-most timer(h) leaves its port normally, every later event is discarded, and every pending ROUND is
-discarded at the end of cycle h (a ROUND that closes in cycle h still closes). IRQ_STATUS.DONE is
-set by cycle d and IRQ_STATUS.ERROR by cycle h of causes 2 to 6. A stop sets neither.
+After HALT the core is DRAINING from cycle h + 1 and STOPPED from the first cycle d > h such that in
+cycle d - 1 no port holds an event and no ROUND is pending. The last event of the run is on its port
+in cycle d - 1 or earlier, and d = h + 1 when nothing is left in cycle h. Every other halt leaves
+the core STOPPED from h + 1 and flushes: an event whose time is at most timer(h) leaves its port
+normally, every later event is discarded, and every pending ROUND is discarded at the end of cycle h
+(a ROUND that closes in cycle h still closes). IRQ_STATUS.DONE is set by cycle d and
+IRQ_STATUS.ERROR by cycle h of causes 2 to 6. A stop sets neither.
 
 Results
 =======
@@ -345,15 +347,16 @@ cycle r:
 * its rounds field is added to the type's rounds covered;
 * a failed record (which includes a decoder's closing record) sets frame-invalid.
 
-A round counts as sent when it closes (enqueued or dropped) while its type's uncounted flag is
-clear and it is not dropped. A dropped round sets the uncounted flag at the end of its close cycle.
-The flag is cleared at the end of the cycle in which a final round of the type closes, and by a
-start. A dropped final round therefore leaves the flag clear. The rounds of a run from a dropped one to its end therefore never count, because the decoder
+A round counts as sent when it closes into its queue while its type's uncounted flag is clear. A
+dropped round sets the uncounted flag at the end of its close cycle. The flag is cleared at the end
+of the cycle in which a final round of the type closes, and by a start, so a dropped final round
+leaves it clear. The rounds of a run from a dropped one to its end never count, because the decoder
 drops them while it resyncs.
 
 The frame is current in cycle c when, in cycle c - 1, rounds covered equal rounds sent for both
-types. It is not current in the first cycle after reset. Frame contents, rounds covered and frame-invalid are seen from the cycle after the record;
-frame-current, from the record in cycle r, in cycle r + FrameLatency.
+types. It is not current in the first cycle after reset. Frame contents, rounds covered and
+frame-invalid are seen from the cycle after the record; frame-current, from the record in cycle r,
+in cycle r + FrameLatency.
 
 FRAME CLEAR (issued in cycle e) and CTRL.FRAME_CLEAR (written in cycle e) zero both frames, clear
 frame-invalid and set the rounds covered of each type equal to its rounds sent at the end of cycle
