@@ -268,6 +268,7 @@ minutes), and `make equiv-sar_rfs` proves the synthesized and routed netlists eq
 | layout: ports with a minimum and a maximum delay | 1,595 of 1,595 | all | `pnr-sar_rfs` |
 | layout: router DRC, antenna violations, unrouted nets | 0, 0, 0 | 0 | `pnr-sar_rfs` |
 | layout: die area, utilization | 76,790 um2 (277.1 um square), 38.3% | none | `pnr-sar_rfs` |
+| equivalence of the synthesized and the routed netlist to the RTL, flat | proved, proved | proved | `equiv-sar_rfs` |
 
 ## Known issues
 
