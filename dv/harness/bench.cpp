@@ -1,86 +1,12 @@
 #include "bench.h"
 
 #include <cstdio>
-#include <sstream>
 
 namespace top {
 
 std::map<std::string, TestBody>& test_registry() {
   static std::map<std::string, TestBody> registry;
   return registry;
-}
-
-// case lines
-
-std::string Case::text(const std::string& key, const std::string& fallback) const {
-  auto it = params.find(key);
-  return it == params.end() ? fallback : it->second;
-}
-
-int64_t Case::integer(const std::string& key, int64_t fallback) const {
-  auto it = params.find(key);
-  if (it == params.end()) return fallback;
-  size_t used = 0;
-  int64_t value = std::stoll(it->second, &used, 0);
-  if (used != it->second.size()) {
-    throw Failure("parameter " + key + "=" + it->second + " is not an integer");
-  }
-  return value;
-}
-
-double Case::real(const std::string& key, double fallback) const {
-  auto it = params.find(key);
-  if (it == params.end()) return fallback;
-  size_t used = 0;
-  double value = std::stod(it->second, &used);
-  if (used != it->second.size()) {
-    throw Failure("parameter " + key + "=" + it->second + " is not a number");
-  }
-  return value;
-}
-
-std::string Case::line() const {
-  std::string out = name + " " + std::to_string(seed);
-  for (const auto& [key, value] : params) out += " " + key + "=" + value;
-  for (const auto& arg : plusargs) out += " " + arg;
-  return out;
-}
-
-bool parse_case(const std::string& line, Case* out, std::string* why) {
-  std::string text = line.substr(0, line.find('#'));
-  std::istringstream words(text);
-  std::string word;
-  *out = Case();
-  int position = 0;
-  while (words >> word) {
-    if (position == 0) {
-      out->name = word;
-    } else if (position == 1) {
-      size_t used = 0;
-      try {
-        out->seed = std::stoull(word, &used, 0);
-      } catch (...) {
-        used = 0;
-      }
-      if (used != word.size()) {
-        *why = "seed '" + word + "' is not a number";
-        return false;
-      }
-    } else if (word[0] == '+') {
-      out->plusargs.push_back(word);
-    } else if (word.find('=') != std::string::npos && word.find('=') > 0) {
-      out->params[word.substr(0, word.find('='))] = word.substr(word.find('=') + 1);
-    } else {
-      *why = "'" + word + "' is neither key=value nor a plusarg";
-      return false;
-    }
-    ++position;
-  }
-  if (position == 1) {
-    *why = "no seed";
-    return false;
-  }
-  return true;
 }
 
 // bench

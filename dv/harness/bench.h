@@ -8,6 +8,7 @@
 #include <string>
 #include <vector>
 
+#include "../common/case_runner.h"
 #include "../model/sar_model.h"
 #include "../sampler/sar_sampler.h"
 #include "drivers.h"
@@ -17,25 +18,8 @@
 
 namespace top {
 
-struct Failure : std::runtime_error {
-  using std::runtime_error::runtime_error;
-};
-
-// one line of a case list: name, seed, key=value parameters and plusargs
-struct Case {
-  std::string name;
-  uint64_t seed = 1;
-  std::map<std::string, std::string> params;
-  std::vector<std::string> plusargs;
-
-  bool has(const std::string& key) const { return params.count(key) != 0; }
-  std::string text(const std::string& key, const std::string& fallback) const;
-  int64_t integer(const std::string& key, int64_t fallback) const;
-  double real(const std::string& key, double fallback) const;
-  std::string line() const;
-};
-
-bool parse_case(const std::string& line, Case* out, std::string* why);
+using Failure = sar_cases::Failure;
+using Case = sar_cases::Case;
 
 class Bench {
  public:

@@ -1,32 +1,20 @@
-#include <unistd.h>
-
-#include <cstdlib>
 #include <memory>
 #include <string>
+#include <vector>
 
+#include "../common/verilated_top.h"
 #include "Vsar_ufd.h"
 #include "pins.h"
-#include "verilated.h"
 
 namespace top {
 
 class VerilatedDut : public Dut {
  public:
-  VerilatedDut(const std::vector<std::string>& plusargs, uint64_t seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    std::vector<const char*> argv{"sim"};
-    for (const auto& arg : plusargs) argv.push_back(arg.c_str());
-    context_->commandArgs(static_cast<int>(argv.size()), argv.data());
-    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
-    context_->fatalOnError(false);
-    model_ = std::make_unique<Vsar_ufd>(context_.get(), "top");
-    model_->clk = 0;
-  }
-
-  ~VerilatedDut() override { finish(); }
+  VerilatedDut(const std::vector<std::string>& plusargs, uint64_t seed)
+      : top_(plusargs, seed, "SAR_COVERAGE_DIR") {}
 
   void settle(Pins& pins) override {
-    Vsar_ufd& m = *model_;
+    Vsar_ufd& m = top_.pins();
     m.clk = 0;
     m.rst_n = pins.rst_n;
     m.s_axis_tvalid = pins.s_tvalid;
@@ -50,37 +38,16 @@ class VerilatedDut : public Dut {
     pins.pslverr = m.pslverr;
   }
 
-  void clock() override {
-    model_->clk = 1;
-    model_->eval();
-    context_->timeInc(1);
-    model_->clk = 0;
-    model_->eval();
-    context_->timeInc(1);
-  }
+  void clock() override { top_.clock(); }
 
-  void finish() override {
-    if (model_ && !finished_) {
-      model_->final();
-      finished_ = true;
-#if VM_COVERAGE
-      // every test process writes its own file, merged afterwards
-      const char* dir = std::getenv("SAR_COVERAGE_DIR");
-      std::string path =
-          std::string(dir ? dir : ".") + "/coverage_" + std::to_string(getpid()) + ".dat";
-      context_->coveragep()->write(path.c_str());
-#endif
-    }
-  }
+  void finish() override { top_.finish(); }
 
   const char* name() const override { return "sar_ufd"; }
 
-  bool errored() const override { return context_->gotFinish() || context_->gotError(); }
+  bool errored() const override { return top_.errored(); }
 
  private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vsar_ufd> model_;
-  bool finished_ = false;
+  sar_cases::VerilatedTop<Vsar_ufd> top_;
 };
 
 std::unique_ptr<Dut> make_dut(const std::vector<std::string>& plusargs, uint64_t seed) {

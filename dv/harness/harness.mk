@@ -13,10 +13,11 @@ HARNESS_SV := $(addprefix $(HARNESS_DIR)/, \
   sar_corr_mon.sv sar_corr_mon_bind.sv sar_cover.sv sar_cover_bind.sv)
 HARNESS_COMMON := \
   $(addprefix $(HARNESS_DIR)/,harness.cpp bench.cpp scoreboard.cpp monitor.cpp tests.cpp) \
+  dv/common/case_runner.cc \
   $(filter-out %/test_model.cc %/test_sampler.cc %_test.cc, \
     $(wildcard dv/model/*.cc dv/sampler/*.cc))
 HARNESS_CXX := $(HARNESS_COMMON) $(HARNESS_DIR)/dut_verilated.cpp
-HARNESS_HEADERS := $(wildcard $(HARNESS_DIR)/*.h dv/model/*.h dv/sampler/*.h)
+HARNESS_HEADERS := $(wildcard $(HARNESS_DIR)/*.h dv/common/*.h dv/model/*.h dv/sampler/*.h)
 HARNESS_CFLAGS := -std=c++17 -O2
 VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 

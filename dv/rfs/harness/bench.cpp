@@ -2,80 +2,12 @@
 
 #include <algorithm>
 #include <cstdio>
-#include <sstream>
 
 namespace rfs_top {
 
 std::map<std::string, TestBody>& test_registry() {
   static std::map<std::string, TestBody> registry;
   return registry;
-}
-
-// case lines
-
-int64_t Case::integer(const std::string& key, int64_t fallback) const {
-  auto it = params.find(key);
-  if (it == params.end()) return fallback;
-  size_t used = 0;
-  int64_t value = std::stoll(it->second, &used, 0);
-  if (used != it->second.size()) {
-    throw Failure("parameter " + key + "=" + it->second + " is not an integer");
-  }
-  return value;
-}
-
-double Case::real(const std::string& key, double fallback) const {
-  auto it = params.find(key);
-  if (it == params.end()) return fallback;
-  size_t used = 0;
-  double value = std::stod(it->second, &used);
-  if (used != it->second.size()) {
-    throw Failure("parameter " + key + "=" + it->second + " is not a number");
-  }
-  return value;
-}
-
-std::string Case::line() const {
-  std::string out = name + " " + std::to_string(seed);
-  for (const auto& [key, value] : params) out += " " + key + "=" + value;
-  for (const auto& arg : plusargs) out += " " + arg;
-  return out;
-}
-
-bool parse_case(const std::string& line, Case* out, std::string* why) {
-  std::istringstream words(line.substr(0, line.find('#')));
-  std::string word;
-  *out = Case();
-  int position = 0;
-  while (words >> word) {
-    if (position == 0) {
-      out->name = word;
-    } else if (position == 1) {
-      size_t used = 0;
-      try {
-        out->seed = std::stoull(word, &used, 0);
-      } catch (...) {
-        used = 0;
-      }
-      if (used != word.size()) {
-        *why = "seed '" + word + "' is not a number";
-        return false;
-      }
-    } else if (word[0] == '+') {
-      out->plusargs.push_back(word);
-    } else if (word.find('=') != std::string::npos && word.find('=') > 0) {
-      out->params[word.substr(0, word.find('='))] = word.substr(word.find('=') + 1);
-    } else {
-      *why = "'" + word + "' is neither key=value nor a plusarg";
-      return false;
-    }
-    ++position;
-  }
-  if (position == 1) {
-    *why = "no seed";
-    return false;
-  }
-  return true;
 }
 
 // stimulus formats
@@ -438,14 +370,14 @@ void Bench::set_group(int group, const QubitSet& bits) {
 }
 
 void Bench::set_ctrl(uint32_t stored) {
-  ctrl_stored = stored & (kArm | kReadoutEn);
+  ctrl_stored = stored & (kCtrlArm | kCtrlReadoutEn);
   write_ok(kRegCtrl, ctrl_stored, "CTRL");
 }
 
 uint64_t Bench::start(uint16_t entry) {
   write_ok(kRegEntry, entry, "ENTRY");
   bool error = false;
-  start_cycle = write_at(kRegCtrl, ctrl_stored | kStart, &error);
+  start_cycle = write_at(kRegCtrl, ctrl_stored | kCtrlStart, &error);
   expect(!error, "start gave pslverr");
   return start_cycle;
 }

@@ -10,77 +10,17 @@
 #include <string>
 #include <vector>
 
+#include "../../common/case_runner.h"
 #include "../model/sar_rfs_isa.h"
+#include "../model/sar_rfs_map.h"
 #include "../model/sar_rfs_model.h"
 #include "dut.h"
 
 namespace rfs_top {
 
-struct Failure : std::runtime_error {
-  using std::runtime_error::runtime_error;
-};
-
-// register map of the interface description
-enum Reg : uint16_t {
-  kRegId = 0x0000,
-  kRegCtrl = 0x0004,
-  kRegStatus = 0x0008,
-  kRegEntry = 0x000C,
-  kRegTimeout = 0x0010,
-  kRegIrqEnable = 0x0014,
-  kRegIrqStatus = 0x0018,
-  kRegHaltTimeLo = 0x001C,
-  kRegHaltTimeHi = 0x0020,
-  kRegSentX = 0x0024,
-  kRegCoveredX = 0x0028,
-  kRegSentZ = 0x002C,
-  kRegCoveredZ = 0x0030,
-  kRegCounters = 0x0040,
-  kRegFrameX = 0x0080,
-  kRegFrameZ = 0x00A0,
-  kRegGroup = 0x0100,
-  kRegTable = 0x1000,
-  kRegProgram = 0x8000,
-};
-
-enum Counter : int {
-  kCntEvents,
-  kCntLate,
-  kCntIq,
-  kCntIqDrop,
-  kCntDuplicate,
-  kCntMissing,
-  kCntRoundsX,
-  kCntRoundsZ,
-  kCntOverrun,
-  kCntRecordsX,
-  kCntRecordsZ,
-  kCntFailed,
-  kCounters
-};
-
-enum Ctrl : uint32_t {
-  kStart = 1u << 0,
-  kStop = 1u << 1,
-  kArm = 1u << 2,
-  kReadoutEn = 1u << 3,
-  kClearErrors = 1u << 4,
-  kFrameClear = 1u << 5,
-  kCounterClear = 1u << 6,
-};
-
-enum Cause : int { kNone, kHalt, kLate, kTimeout, kFrame, kIllegal, kAddress, kStopped };
-
-enum Irq : uint32_t {
-  kIrqDone = 1u << 0,
-  kIrqError = 1u << 1,
-  kIrqOverrun = 1u << 2,
-  kIrqInvalid = 1u << 3,
-  kIrqDrop = 1u << 4,
-  kIrqMissing = 1u << 5,
-  kIrqDuplicate = 1u << 6,
-  kIrqFailed = 1u << 7,
-};
+using Failure = sar_cases::Failure;
+using Case = sar_cases::Case;
+using namespace rfs::regs;
 
 constexpr int kPorts = 16;
 constexpr int kQubits = 337;
@@ -112,21 +52,6 @@ class Rng {
  private:
   uint64_t state_;
 };
-
-// one line of a case list: name, seed, key=value parameters and plusargs
-struct Case {
-  std::string name;
-  uint64_t seed = 1;
-  std::map<std::string, std::string> params;
-  std::vector<std::string> plusargs;
-
-  bool has(const std::string& key) const { return params.count(key) != 0; }
-  int64_t integer(const std::string& key, int64_t fallback) const;
-  double real(const std::string& key, double fallback) const;
-  std::string line() const;
-};
-
-bool parse_case(const std::string& line, Case* out, std::string* why);
 
 // 337-bit sets for groups, masks and frames
 using QubitSet = std::array<uint64_t, 6>;

@@ -1,32 +1,20 @@
-#include <unistd.h>
-
-#include <cstdlib>
 #include <memory>
 #include <string>
+#include <vector>
 
+#include "../../common/verilated_top.h"
 #include "Vsar_rfs.h"
 #include "dut.h"
-#include "verilated.h"
 
 namespace rfs_top {
 
 class VerilatedDut : public Dut {
  public:
-  VerilatedDut(const std::vector<std::string>& plusargs, uint64_t seed) {
-    context_ = std::make_unique<VerilatedContext>();
-    std::vector<const char*> argv{"sim"};
-    for (const auto& arg : plusargs) argv.push_back(arg.c_str());
-    context_->commandArgs(static_cast<int>(argv.size()), argv.data());
-    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
-    context_->fatalOnError(false);
-    model_ = std::make_unique<Vsar_rfs>(context_.get(), "top");
-    model_->clk = 0;
-  }
-
-  ~VerilatedDut() override { finish(); }
+  VerilatedDut(const std::vector<std::string>& plusargs, uint64_t seed)
+      : top_(plusargs, seed, "RFS_COVERAGE_DIR") {}
 
   rfs::Outputs settle(const rfs::Inputs& in) override {
-    Vsar_rfs& m = *model_;
+    Vsar_rfs& m = top_.pins();
     m.clk = 0;
     m.rst_n = in.rst_n;
     m.s_iq_tvalid = in.iq_valid;
@@ -74,37 +62,16 @@ class VerilatedDut : public Dut {
     return out;
   }
 
-  void clock() override {
-    model_->clk = 1;
-    model_->eval();
-    context_->timeInc(1);
-    model_->clk = 0;
-    model_->eval();
-    context_->timeInc(1);
-  }
+  void clock() override { top_.clock(); }
 
-  void finish() override {
-    if (model_ && !finished_) {
-      model_->final();
-      finished_ = true;
-#if VM_COVERAGE
-      // one data file per case process, merged by the make rule
-      const char* dir = std::getenv("RFS_COVERAGE_DIR");
-      std::string path =
-          std::string(dir ? dir : ".") + "/coverage_" + std::to_string(getpid()) + ".dat";
-      context_->coveragep()->write(path.c_str());
-#endif
-    }
-  }
+  void finish() override { top_.finish(); }
 
-  bool errored() const override { return context_->gotFinish() || context_->gotError(); }
+  bool errored() const override { return top_.errored(); }
 
   const char* name() const override { return "sar_rfs"; }
 
  private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vsar_rfs> model_;
-  bool finished_ = false;
+  sar_cases::VerilatedTop<Vsar_rfs> top_;
 };
 
 std::unique_ptr<Dut> make_dut(const std::vector<std::string>& plusargs, uint64_t seed) {

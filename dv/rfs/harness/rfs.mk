@@ -12,10 +12,11 @@ RFS_LABEL ?= rfs top
 RFS_ARGS ?=
 
 RFS_HARNESS_COMMON := \
-  $(addprefix $(RFS_HARNESS_DIR)/,harness.cpp bench.cpp tests.cpp) \
+  $(addprefix $(RFS_HARNESS_DIR)/,harness.cpp bench.cpp tests.cpp) dv/common/case_runner.cc \
   $(filter-out %/test_rfs_model.cc %_test.cc,$(wildcard dv/rfs/model/*.cc dv/rfs/sampler/*.cc))
 RFS_HARNESS_CXX := $(RFS_HARNESS_COMMON) $(RFS_HARNESS_DIR)/dut_verilated.cpp
-RFS_HARNESS_HEADERS := $(wildcard $(RFS_HARNESS_DIR)/*.h dv/rfs/model/*.h dv/rfs/sampler/*.h)
+RFS_HARNESS_HEADERS := $(wildcard $(RFS_HARNESS_DIR)/*.h dv/common/*.h dv/rfs/model/*.h \
+  dv/rfs/sampler/*.h sw/sar_rfs_regs.h)
 RFS_CFLAGS := -std=c++17 -O2
 
 # random start state: every register and RAM bit starts unknown, and reset must clear the state

@@ -86,7 +86,7 @@ void expect_halt_at(Bench& b, int cause, uint64_t time, uint32_t pc, const std::
                              std::to_string(time));
 }
 
-void clear_status(Bench& b) { b.write_ok(kRegCtrl, b.ctrl_stored | kClearErrors, "CTRL"); }
+void clear_status(Bench& b) { b.write_ok(kRegCtrl, b.ctrl_stored | kCtrlClearErrors, "CTRL"); }
 
 // straight-line events and loops
 
@@ -108,7 +108,7 @@ void test_straight_events(Bench& b) {
   b.start();
   b.wait_stopped(2000, "the drain");
   b.expect_events(p.placed(b), first);
-  expect_halt_at(b, kHalt, p.program.words.size(), p.program.words.size() - 1, "HALT");
+  expect_halt_at(b, kCauseHalt, p.program.words.size(), p.program.words.size() - 1, "HALT");
   b.expect(counter(b, kCntEvents) == p.times.size(), "CNT_EVENTS");
   b.expect(b.read(kRegIrqStatus) & kIrqDone, "IRQ_STATUS.DONE clear after the drain");
   b.check_end("end");
@@ -151,7 +151,7 @@ void test_loops(Bench& b) {
   for (auto& e : want) e.cycle = b.cycle_of(e.cycle);
   b.wait_stopped(3000, "the drain");
   b.expect_events(want, first);
-  b.expect_halt(kHalt, "loops");
+  b.expect_halt(kCauseHalt, "loops");
   b.check_end("end");
 }
 
@@ -165,7 +165,7 @@ struct Block {
 void test_branches(Bench& b) {
   for (int q = 0; q < 40; ++q) b.set_table(q, 1, 0, 0);
   for (int q : {200, 300, 336}) b.set_table(q, 1, 0, 0);
-  b.set_ctrl(kReadoutEn);
+  b.set_ctrl(kCtrlReadoutEn);
   QubitSet g0{}, g1{}, g2{}, g3{};
   for (int q : {10, 11, 200}) set_bit(g0, q);  // bits 1 1 1
   for (int q : {12, 13}) set_bit(g1, q);       // bits 1 0
@@ -251,7 +251,7 @@ void test_branches(Bench& b) {
   std::vector<EventSeen> events;
   for (auto& [time, e] : want) events.push_back(at_time(b, time, e.port, e.mask, e.code));
   b.expect_events(events, first);
-  b.expect_halt(kHalt, "branches");
+  b.expect_halt(kCauseHalt, "branches");
   b.check_end("end");
 }
 
@@ -259,7 +259,7 @@ void test_branches(Bench& b) {
 
 void test_event_lead(Bench& b) {
   b.set_table(9, 1, 0, 0);
-  b.set_ctrl(kReadoutEn);
+  b.set_ctrl(kCtrlReadoutEn);
   b.write_ok(kRegIrqEnable, 0xFF, "IRQ_ENABLE");
 
   // one event at the lead, then one a cycle inside it
@@ -273,7 +273,7 @@ void test_event_lead(Bench& b) {
   b.start();
   b.run(40);
   b.expect_events({}, first);
-  expect_halt_at(b, kLate, 3, 2, "late inside the lead");
+  expect_halt_at(b, kCauseLate, 3, 2, "late inside the lead");
   b.expect(counter(b, kCntLate) == 1, "CNT_LATE after one late EVENT");
   b.expect(b.read(kRegIrqStatus) & kIrqError, "IRQ_STATUS.ERROR after a late EVENT");
   clear_status(b);
@@ -288,7 +288,7 @@ void test_event_lead(Bench& b) {
   b.start();
   b.wait_stopped(100, "the drain");
   b.expect_events({at_time(b, 5, 0, 0x5, 0x11), at_time(b, 25, 3, 0x6, 0x12)}, first);
-  expect_halt_at(b, kHalt, 3, 2, "HALT after events at the lead");
+  expect_halt_at(b, kCauseHalt, 3, 2, "HALT after events at the lead");
 
   // late after a measurement wait: the event of time timer(h) leaves, the next is flushed
   Program d;
@@ -303,7 +303,7 @@ void test_event_lead(Bench& b) {
   bit_beat(b, s + 94, 9, false);
   b.run_until([&] { return b.now() > s + 130; }, 200, "the flush");
   b.expect_events({at_time(b, 100, 0, 0x7, 0x21)}, first);
-  expect_halt_at(b, kLate, 100, 3, "late after a wait");
+  expect_halt_at(b, kCauseLate, 100, 3, "late after a wait");
   b.expect(counter(b, kCntLate) == 2, "CNT_LATE after two late EVENTs");
   clear_status(b);
 
@@ -317,7 +317,7 @@ void test_event_lead(Bench& b) {
   b.start();
   b.run(40);
   b.expect_events({}, first);
-  expect_halt_at(b, kLate, 2, 1, "two events of one port in one cycle");
+  expect_halt_at(b, kCauseLate, 2, 1, "two events of one port in one cycle");
 
   // a late ROUND
   Program f;
@@ -326,7 +326,7 @@ void test_event_lead(Bench& b) {
   b.load(f);
   b.start();
   b.run(20);
-  expect_halt_at(b, kLate, 1, 0, "late ROUND");
+  expect_halt_at(b, kCauseLate, 1, 0, "late ROUND");
   b.expect(counter(b, kCntLate) == 4, "CNT_LATE after the late ROUND");
   b.check_end("end");
 }
@@ -345,7 +345,7 @@ void test_stalls(Bench& b) {
   b.start();
   b.wait_stopped(30000, "the horizon drain");
   b.expect_events({at_time(b, 20000, 0, 1, 0x01), at_time(b, 20001, 1, 2, 0x02)}, first);
-  expect_halt_at(b, kHalt, 20000 - kHorizon + 2, 3, "horizon stall");
+  expect_halt_at(b, kCauseHalt, 20000 - kHorizon + 2, 3, "horizon stall");
 
   // full port
   Plan q;
@@ -357,7 +357,7 @@ void test_stalls(Bench& b) {
   b.start();
   b.wait_stopped(2000, "the full-port drain");
   b.expect_events(q.placed(b), first);
-  expect_halt_at(b, kHalt, 201, 11, "full-port stall");
+  expect_halt_at(b, kCauseHalt, 201, 11, "full-port stall");
 
   // pending ROUNDs
   Program r;
@@ -368,7 +368,7 @@ void test_stalls(Bench& b) {
   size_t rounds = b.sinks[0].taken.size();
   b.start();
   b.wait_stopped(2000, "the pending drain");
-  expect_halt_at(b, kHalt, 202, 6, "pending-ROUND stall");
+  expect_halt_at(b, kCauseHalt, 202, 6, "pending-ROUND stall");
   b.expect(b.sinks[0].taken.size() == rounds + 5, "five X rounds expected");
   for (size_t k = rounds; k < b.sinks[0].taken.size(); ++k) {
     const RoundBeat& beat = b.sinks[0].taken[k];
@@ -386,7 +386,7 @@ void test_stalls(Bench& b) {
   b.load(t);
   b.start();
   b.run(80);
-  expect_halt_at(b, kTimeout, 51, 0, "qubit wait timeout");
+  expect_halt_at(b, kCauseTimeout, 51, 0, "qubit wait timeout");
   b.write_ok(kRegTimeout, 10, "TIMEOUT");
   Program u;
   u.add(isa::set(0, 1));
@@ -394,7 +394,7 @@ void test_stalls(Bench& b) {
   b.load(u);
   b.start();
   b.run(40);
-  expect_halt_at(b, kTimeout, 12, 1, "trigger wait timeout");
+  expect_halt_at(b, kCauseTimeout, 12, 1, "trigger wait timeout");
   b.write_ok(kRegTimeout, 0, "TIMEOUT");
   b.check_end("end");
 }
@@ -426,7 +426,7 @@ void test_illegal(Bench& b) {
     b.start(p.base);
     b.run(30);
     b.expect_events({}, first);
-    expect_halt_at(b, kIllegal, 2, p.base + 1, name);
+    expect_halt_at(b, kCauseIllegal, 2, p.base + 1, name);
     b.expect(b.read(kRegIrqStatus) & kIrqError, name + ": IRQ_STATUS.ERROR clear");
     b.write_ok(kRegIrqStatus, kIrqError, "IRQ_STATUS");
     ++errors;
@@ -443,7 +443,7 @@ void test_illegal(Bench& b) {
   b.start(4093);
   b.run(30);
   b.expect_events({}, first);
-  expect_halt_at(b, kAddress, 4, 4096, "address past the end");
+  expect_halt_at(b, kCauseAddress, 4, 4096, "address past the end");
   // a taken branch at the last address does not halt
   Program wrap;
   wrap.base = 4095;
@@ -452,14 +452,14 @@ void test_illegal(Bench& b) {
   b.load_word(0, isa::halt());
   b.start(4095);
   b.run(20);
-  expect_halt_at(b, kHalt, 4, 0, "branch from the last address");
+  expect_halt_at(b, kCauseHalt, 4, 0, "branch from the last address");
   b.check_end("end");
 }
 
 // HALT, drain and starts during the drain
 
 void test_halt_drain(Bench& b) {
-  b.set_ctrl(kArm);
+  b.set_ctrl(kCtrlArm);
   Program p;
   p.add(isa::event(0, 1, 0x01, 100));
   p.add(isa::event(1, 2, 0x02, 50));
@@ -469,13 +469,13 @@ void test_halt_drain(Bench& b) {
   uint64_t s = b.start();
   b.run_until([&] { return b.now() >= s + 40; }, 100, "the drain");
   b.expect((b.read(kRegStatus) & 3) == 2, "STATUS.STATE not DRAINING during the drain");
-  b.write_fails(kRegCtrl, kArm | kStart, "start during the drain");
+  b.write_fails(kRegCtrl, kCtrlArm | kCtrlStart, "start during the drain");
   b.write_fails(kRegProgram, 0, "program write during the drain");
-  b.write_ok(kRegCtrl, kArm, "CTRL");
+  b.write_ok(kRegCtrl, kCtrlArm, "CTRL");
   b.trig(s + 60, s + 70);
   b.run_until([&] { return b.now() >= s + 200; }, 300, "the end of the drain");
   b.expect_events({at_time(b, 100, 0, 1, 0x01), at_time(b, 150, 1, 2, 0x02)}, first);
-  expect_halt_at(b, kHalt, 3, 2, "HALT");
+  expect_halt_at(b, kCauseHalt, 3, 2, "HALT");
   b.expect(b.read(kRegIrqStatus) & kIrqDone, "IRQ_STATUS.DONE");
 
   // a start after the drain, then one by trig_in
@@ -496,7 +496,7 @@ void test_halt_drain(Bench& b) {
   ApbAccess both;
   both.write = true;
   both.addr = kRegCtrl;
-  both.data = kArm | kStart;
+  both.data = kCtrlArm | kCtrlStart;
   both.at = b.now() + 3;
   bool both_error = true;
   both.done = [&](uint32_t, bool error, uint64_t) { both_error = error; };
@@ -523,7 +523,7 @@ void test_stop_mid_run(Bench& b) {
   set_bit(group, 336);
   b.set_group(1, group);
   b.set_table(7, 11, 22, 33);
-  b.set_ctrl(kReadoutEn);
+  b.set_ctrl(kCtrlReadoutEn);
   size_t first = b.events.size();
   uint64_t s = b.start();
 
@@ -534,8 +534,8 @@ void test_stop_mid_run(Bench& b) {
   bool error = false;
   b.read(kRegProgram + 8, &error);
   b.expect(error, "program read while running gave no pslverr");
-  b.write_fails(kRegCtrl, kStart | kReadoutEn, "start while running");
-  b.write_fails(kRegCtrl, kStart | kStop | kReadoutEn, "START with STOP");
+  b.write_fails(kRegCtrl, kCtrlStart | kCtrlReadoutEn, "start while running");
+  b.write_fails(kRegCtrl, kCtrlStart | kCtrlStop | kCtrlReadoutEn, "START with STOP");
   b.write_fails(kRegId, 0, "write of ID");
   b.write_fails(kRegCounters, 0, "write of a counter");
   b.write_fails(0x0034, 0, "write to no register");
@@ -545,7 +545,7 @@ void test_stop_mid_run(Bench& b) {
 
   b.run_until([&] { return b.now() >= s + 300; }, 400, "the stop time");
   bool stop_error = true;
-  uint64_t h = b.write_at(kRegCtrl, kStop | kReadoutEn, &stop_error) + 1;
+  uint64_t h = b.write_at(kRegCtrl, kCtrlStop | kCtrlReadoutEn, &stop_error) + 1;
   b.expect(!stop_error, "STOP gave pslverr");
   b.run(1200);
   std::vector<EventSeen> want;
@@ -554,7 +554,7 @@ void test_stop_mid_run(Bench& b) {
   }
   b.expect_events(want, first);
   uint32_t status = b.read(kRegStatus);
-  b.expect(((status >> 4) & 7) == kStopped, "STATUS.CAUSE after STOP");
+  b.expect(((status >> 4) & 7) == kCauseStop, "STATUS.CAUSE after STOP");
   b.expect(halt_time(b) == b.timer_at(h), "HALT_TIME after STOP");
   b.expect((b.read(kRegIrqStatus) & (kIrqDone | kIrqError)) == 0, "STOP set DONE or ERROR");
 
@@ -566,8 +566,8 @@ void test_stop_mid_run(Bench& b) {
   b.expect(b.read(kRegGroup + 0x40 + 40) == 1u << 16, "group 1 word 10");
   b.expect(b.read(kRegTable + 8 * 7) == (11u | 22u << 16), "table entry 7 weights");
   b.expect(b.read(kRegTable + 8 * 7 + 4) == 33u, "table entry 7 threshold");
-  b.write_ok(kRegCtrl, kStop, "STOP while stopped");
-  b.expect(((b.read(kRegStatus) >> 4) & 7) == kStopped, "STOP while stopped changed the cause");
+  b.write_ok(kRegCtrl, kCtrlStop, "STOP while stopped");
+  b.expect(((b.read(kRegStatus) >> 4) & 7) == kCauseStop, "STOP while stopped changed the cause");
 
   // stop while draining gives the HALT as the program counter
   Program d;
@@ -576,9 +576,9 @@ void test_stop_mid_run(Bench& b) {
   b.load(d);
   s = b.start();
   b.run(50);
-  h = b.write_at(kRegCtrl, kStop, &stop_error) + 1;
+  h = b.write_at(kRegCtrl, kCtrlStop, &stop_error) + 1;
   b.run(600);
-  expect_halt_at(b, kStopped, b.timer_at(h), 1, "stop while draining");
+  expect_halt_at(b, kCauseStop, b.timer_at(h), 1, "stop while draining");
   b.check_end("end");
 }
 
@@ -591,7 +591,7 @@ void test_reset_mid_run(Bench& b) {
   p.add(isa::halt());
   b.load(p.program);
   b.set_table(4, 1, 0, 0);
-  b.set_ctrl(kReadoutEn);
+  b.set_ctrl(kCtrlReadoutEn);
   b.start();
   b.run(static_cast<uint64_t>(b.test.integer("reset_at", 200)));
   size_t first = b.events.size();
@@ -677,7 +677,7 @@ void test_discrimination(Bench& b) {
   p.add(isa::halt());
   b.load(p);
   b.write_fails(kRegTable, 0, "table write with a strobe clear", 0x7);
-  b.set_ctrl(kReadoutEn);
+  b.set_ctrl(kCtrlReadoutEn);
   b.write_fails(kRegTable + 8 * kXBase, 0, "table write with readout enabled");
   uint64_t s = b.start();
 
@@ -725,7 +725,7 @@ void test_discrimination(Bench& b) {
   ApbAccess enable;
   enable.write = true;
   enable.addr = kRegCtrl;
-  enable.data = kReadoutEn;
+  enable.data = kCtrlReadoutEn;
   enable.at = b.now() + 5;
   uint64_t written = 0;
   enable.done = [&](uint32_t, bool, uint64_t cycle) { written = cycle; };
@@ -733,7 +733,7 @@ void test_discrimination(Bench& b) {
   bit_beat(b, enable.at + 1, 7, true);
   bit_beat(b, enable.at + 2, 7, true);
   b.run(20);
-  b.ctrl_stored = kReadoutEn;
+  b.ctrl_stored = kCtrlReadoutEn;
   b.expect(written == enable.at + 1, "CTRL write did not complete in its first access cycle");
   b.expect(counter(b, kCntIqDrop) == drops + 2, "beat in the cycle of the enable write");
   b.expect(counter(b, kCntIq) == kChecks + 1, "beat after the enable write");
@@ -781,7 +781,7 @@ void test_active_reset(Bench& b) {
   p.patch(j4, isa::branch(isa::kAlways, 0, false, false, tail));
   p.add(isa::halt());
   b.load(p);
-  b.set_ctrl(kReadoutEn);
+  b.set_ctrl(kCtrlReadoutEn);
   size_t first = b.events.size();
   uint64_t s = b.start();
   bit_beat(b, s + 200, 30, true);
@@ -808,7 +808,7 @@ void test_active_reset(Bench& b) {
   b.expect(first_read && first_read->code == 0x10, "the consume did not read the old bit");
   b.expect(second_read && second_read->code == 0x21, "the new bit was not fresh after the consume");
   uint32_t status = b.read(kRegStatus);
-  b.expect(((status >> 4) & 7) == kTimeout, "measurement wait did not time out");
+  b.expect(((status >> 4) & 7) == kCauseTimeout, "measurement wait did not time out");
   b.expect(((status >> 16) & 0x1FFF) == tail, "STATUS.PC after the timeout");
   b.write_ok(kRegTimeout, 0, "TIMEOUT");
   b.check_end("end");
@@ -827,7 +827,7 @@ void test_rounds(Bench& b) {
   p.add(isa::round(true, false, false, false, 1000));
   p.add(isa::halt());
   b.load(p);
-  b.set_ctrl(kReadoutEn);
+  b.set_ctrl(kCtrlReadoutEn);
   uint64_t s = b.start();
   std::vector<std::vector<bool>> want_x;
   std::vector<bool> bits(kChecks), zbits(kChecks);
@@ -993,7 +993,7 @@ void test_decoder_stall(Bench& b) {
   b.note("overruns " + std::to_string(overruns));
 
   // FRAME_CLEAR, then a clean run whose frame wait ends on the records
-  b.write_ok(kRegCtrl, kFrameClear, "FRAME_CLEAR");
+  b.write_ok(kRegCtrl, kCtrlFrameClear, "FRAME_CLEAR");
   b.expect((b.read(kRegStatus) & (3u << 8)) == (1u << 8), "frame not current after the clear");
   b.load(round_train(2, 1, true));
   from[0] = b.sinks[0].taken.size();
@@ -1014,7 +1014,7 @@ void test_decoder_stall(Bench& b) {
   if (b.events.size() > first) {
     b.target("frame_feed_forward_sync", static_cast<double>(b.events[first].cycle - r), 12);
   }
-  b.expect_halt(kHalt, "clean run");
+  b.expect_halt(kCauseHalt, "clean run");
   b.check_end("end");
 }
 
@@ -1042,7 +1042,7 @@ void test_records(Bench& b) {
   p.patch(br, isa::branch(isa::kGroup, 1, false, true, t, isa::kFrameZ));
   p.patch(j, isa::branch(isa::kAlways, 0, false, false, end));
   b.load(p);
-  b.set_ctrl(kReadoutEn);
+  b.set_ctrl(kCtrlReadoutEn);
   size_t first = b.events.size();
   uint64_t s = b.start();
 
@@ -1112,10 +1112,10 @@ void test_records(Bench& b) {
   b.load(w);
   b.start();
   b.run(20);
-  expect_halt_at(b, kFrame, 1, 0, "frame wait with frame-invalid");
+  expect_halt_at(b, kCauseFrame, 1, 0, "frame wait with frame-invalid");
 
   // the decoder reset alone: rounds sent, no record, until the APB clear
-  b.write_ok(kRegCtrl, b.ctrl_stored | kFrameClear, "FRAME_CLEAR");
+  b.write_ok(kRegCtrl, b.ctrl_stored | kCtrlFrameClear, "FRAME_CLEAR");
   Program r;
   r.add(isa::round(true, true, false, false, 100));
   r.add(isa::round(true, true, true, false, 100));
@@ -1124,7 +1124,7 @@ void test_records(Bench& b) {
   b.start();
   b.wait_stopped(1000, "the rounds");
   b.expect((b.read(kRegStatus) & (3u << 8)) == 0, "frame current with no records");
-  b.write_ok(kRegCtrl, b.ctrl_stored | kFrameClear, "FRAME_CLEAR");
+  b.write_ok(kRegCtrl, b.ctrl_stored | kCtrlFrameClear, "FRAME_CLEAR");
   b.run(3);
   b.expect((b.read(kRegStatus) & (3u << 8)) == (1u << 8), "frame not current after the clear");
   b.expect(b.read(kRegSentZ) == b.read(kRegCoveredZ), "COVERED_Z not equal to SENT_Z");
@@ -1176,7 +1176,7 @@ void test_frame_clear_record(Bench& b) {
   ApbAccess clear;
   clear.write = true;
   clear.addr = kRegCtrl;
-  clear.data = b.ctrl_stored | kFrameClear;
+  clear.data = b.ctrl_stored | kCtrlFrameClear;
   clear.at = b.now() + 2;
   uint64_t cleared = 0;
   bool clear_error = true;
@@ -1225,7 +1225,7 @@ void test_frame_clear_record(Bench& b) {
   o.add(isa::loop(0, top));
   o.add(isa::halt());
   b.load(o);
-  b.write_ok(kRegCtrl, b.ctrl_stored | kFrameClear, "FRAME_CLEAR");
+  b.write_ok(kRegCtrl, b.ctrl_stored | kCtrlFrameClear, "FRAME_CLEAR");
   uint32_t overruns = counter(b, kCntOverrun);
   b.sinks[0].hold(true);
   s = b.start();
@@ -1253,7 +1253,7 @@ void test_long_timeout(Bench& b) {
   b.load(t);
   b.start();
   b.wait_stopped(length + 100, "the timeout");
-  expect_halt_at(b, kTimeout, length + 1, 0, "long timeout");
+  expect_halt_at(b, kCauseTimeout, length + 1, 0, "long timeout");
   b.write_ok(kRegTimeout, 0, "TIMEOUT");
   b.check_end("end");
 }
@@ -1279,7 +1279,7 @@ void test_counter_clear(Bench& b) {
   ApbAccess clear;
   clear.write = true;
   clear.addr = kRegCtrl;
-  clear.data = kCounterClear;
+  clear.data = kCtrlCounterClear;
   clear.done = [&](uint32_t, bool, uint64_t cycle) { written.push_back(cycle); };
   clear.at = b.cycle_of(50);
   b.apb.push(clear);
@@ -1337,7 +1337,7 @@ void test_reset_in_flight(Bench& b) {
   b.load(p);
   int runs = static_cast<int>(b.test.integer("runs", 3));
   for (int run = 0; run < runs; ++run) {
-    b.set_ctrl(kReadoutEn);
+    b.set_ctrl(kCtrlReadoutEn);
     uint64_t s = b.start();
     for (int k = 0; k < 800; ++k) {
       bit_beat(b, s + 20 + k + b.rng.below(3), static_cast<int>(b.rng.below(kQubits)),
@@ -1364,10 +1364,10 @@ void test_reset_in_flight(Bench& b) {
   }
   b.sinks[0].set_ready_chance(1.0);
   b.sinks[1].set_ready_chance(1.0);
-  b.set_ctrl(kReadoutEn);
+  b.set_ctrl(kCtrlReadoutEn);
   b.start();
   b.wait_stopped(20000, "the run after reset");
-  b.expect_halt(kHalt, "run after reset");
+  b.expect_halt(kCauseHalt, "run after reset");
   b.check_end("end");
 }
 
@@ -1405,7 +1405,7 @@ void test_random(Bench& b) {
       b.set_group(g, bits);
     }
     b.write_ok(kRegTimeout, static_cast<uint32_t>(b.rng.range(0, 1) ? 4000 : 0), "TIMEOUT");
-    b.set_ctrl(b.rng.chance(0.2) ? kReadoutEn | kArm : kReadoutEn);
+    b.set_ctrl(b.rng.chance(0.2) ? kCtrlReadoutEn | kCtrlArm : kCtrlReadoutEn);
     for (int t = 0; t < 2; ++t) {
       b.sinks[t].set_ready_chance(ready);
       b.sinks[t].set_stalls(b.test.real("stall", 0.001), 2000);
@@ -1462,14 +1462,14 @@ void test_random(Bench& b) {
       b.run(b.rng.below(200));
     }
     b.trig_windows.clear();
-    b.set_ctrl(kReadoutEn);
-    if (b.model.state() != 0) b.write_ok(kRegCtrl, b.ctrl_stored | kStop, "STOP");
+    b.set_ctrl(kCtrlReadoutEn);
+    if (b.model.state() != 0) b.write_ok(kRegCtrl, b.ctrl_stored | kCtrlStop, "STOP");
     b.run(200);
     b.iq_source.clear();
     b.records[0].clear();
     b.records[1].clear();
     b.set_ctrl(0);
-    if (b.rng.chance(0.3)) b.write_ok(kRegCtrl, kFrameClear | kClearErrors, "CTRL");
+    if (b.rng.chance(0.3)) b.write_ok(kRegCtrl, kCtrlFrameClear | kCtrlClearErrors, "CTRL");
     b.check_end("run " + std::to_string(run));
   }
 }
@@ -1533,7 +1533,7 @@ void test_round_program(Bench& b) {
   }
   RoundProgram r = standard_round(rounds);
   b.load(r.program);
-  b.set_ctrl(kReadoutEn);
+  b.set_ctrl(kCtrlReadoutEn);
   size_t first = b.events.size();
   b.start();
   b.events.reserve(first + static_cast<size_t>(rounds) * 96 + 16);
@@ -1580,7 +1580,7 @@ void test_round_program(Bench& b) {
   b.target("round_latency_x", static_cast<double>(max_latency[0]), 8);
   b.target("round_latency_z", static_cast<double>(max_latency[1]), 8);
   b.target("iq_tready_low_outside_reset", static_cast<double>(b.iq_ready_low), 0);
-  b.expect_halt(kHalt, "round program");
+  b.expect_halt(kCauseHalt, "round program");
   b.check_end("end");
 }
 

@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "sar_rfs_isa.h"
+#include "sar_rfs_map.h"
 
 namespace rfs {
 
@@ -27,80 +28,9 @@ constexpr int kPendingDepth = 4;
 constexpr size_t kRoundQueueDepth = 16;
 constexpr int kGroups = 4;
 constexpr int kGroupWords = 11;
-constexpr int kCounters = 12;
 constexpr uint64_t kTimerMask = (uint64_t(1) << 48) - 1;
-constexpr uint32_t kIdValue = 0x52465331u;
 
-enum CoreState : int { kStopped = 0, kRunning = 1, kDraining = 2 };
-
-enum Cause : int {
-  kCauseNone = 0,
-  kCauseHalt = 1,
-  kCauseLate = 2,
-  kCauseTimeout = 3,
-  kCauseFrame = 4,
-  kCauseIllegal = 5,
-  kCauseAddress = 6,
-  kCauseStop = 7,
-};
-
-enum Counter : int {
-  kCntEvents = 0,
-  kCntLate,
-  kCntIq,
-  kCntIqDrop,
-  kCntDuplicate,
-  kCntMissing,
-  kCntRoundsX,
-  kCntRoundsZ,
-  kCntOverrun,
-  kCntRecordsX,
-  kCntRecordsZ,
-  kCntFailed,
-};
-
-enum IrqBit : int {
-  kIrqDone = 0,
-  kIrqError,
-  kIrqOverrun,
-  kIrqInvalid,
-  kIrqDrop,
-  kIrqMissing,
-  kIrqDuplicate,
-  kIrqFailed,
-};
-
-enum Register : uint16_t {
-  kRegId = 0x0000,
-  kRegCtrl = 0x0004,
-  kRegStatus = 0x0008,
-  kRegEntry = 0x000C,
-  kRegTimeout = 0x0010,
-  kRegIrqEnable = 0x0014,
-  kRegIrqStatus = 0x0018,
-  kRegHaltTimeLo = 0x001C,
-  kRegHaltTimeHi = 0x0020,
-  kRegSentX = 0x0024,
-  kRegCoveredX = 0x0028,
-  kRegSentZ = 0x002C,
-  kRegCoveredZ = 0x0030,
-  kRegCounters = 0x0040,
-  kRegFrameX = 0x0080,
-  kRegFrameZ = 0x00A0,
-  kRegGroup = 0x0100,
-  kRegTable = 0x1000,
-  kRegProgram = 0x8000,
-};
-
-enum CtrlBit : int {
-  kCtrlStart = 0,
-  kCtrlStop,
-  kCtrlArm,
-  kCtrlReadoutEn,
-  kCtrlClearErrors,
-  kCtrlFrameClear,
-  kCtrlCounterClear,
-};
+using namespace regs;
 
 using Checks = std::bitset<kChecks>;
 using DataBits = std::bitset<kDataQubits>;
@@ -216,7 +146,7 @@ struct Model::State {
   ApbResult apb_held{};
 
   // core
-  int state = kStopped;
+  int state = kStateStopped;
   int cause = kCauseNone;
   uint32_t halt_pc = 0;
   uint64_t halt_time = 0;
@@ -280,7 +210,7 @@ void Model::State::reset() {
   trig_last = false;
   apb_wait = false;
   apb_held = {};
-  state = kStopped;
+  state = kStateStopped;
   cause = kCauseNone;
   halt_pc = 0;
   halt_time = 0;
@@ -347,11 +277,11 @@ ApbResult Model::State::read_register(uint16_t address) const {
   switch (address) {
     case kRegId: result.data = kIdValue; return result;
     case kRegCtrl:
-      result.data = uint32_t(arm) << kCtrlArm | uint32_t(readout_en) << kCtrlReadoutEn;
+      result.data = (arm ? kCtrlArm : 0u) | (readout_en ? kCtrlReadoutEn : 0u);
       return result;
     case kRegStatus:
       result.data = status_word();
-      if (state != kStopped) {
+      if (state != kStateStopped) {
         result.data &= ~0x1FFF0000u;
         result.mask = ~0x1FFF0000u;
       }
@@ -605,7 +535,7 @@ Outputs Model::State::step(const Inputs& in) {
   increments[kCntEvents] = events_out;
   uint8_t irq_set = 0;
   if (done_next) {
-    irq_set |= 1u << kIrqDone;
+    irq_set |= kIrqDone;
     done_next = false;
   }
 
@@ -649,14 +579,14 @@ Outputs Model::State::step(const Inputs& in) {
     bool delayed = program_window || table_window;
     if (program_window) {
       int instr = (address - kRegProgram) / 8;
-      if (state != kStopped) result.error = true;
+      if (state != kStateStopped) result.error = true;
       else result.data = uint32_t(program[instr] >> (address & 4 ? 32 : 0));
     } else if (table_window) {
       int qubit = (address - kRegTable) / 8;
       if (readout_en) result.error = true;
       else result.data = address & 4 ? thresholds[qubit] : weights[qubit];
     } else if (group_window) {
-      if (state != kStopped) {
+      if (state != kStateStopped) {
         result.error = true;
       } else {
         for (int b = 0; b < 32; ++b) {
@@ -681,7 +611,7 @@ Outputs Model::State::step(const Inputs& in) {
     bool error = false;
     out.pready = true;
     if (program_window) {
-      if (state != kStopped || in.pstrb != 0xF) {
+      if (state != kStateStopped || in.pstrb != 0xF) {
         error = true;
       } else {
         uint64_t& instr = program[(address - kRegProgram) / 8];
@@ -696,7 +626,7 @@ Outputs Model::State::step(const Inputs& in) {
         (address & 4 ? thresholds[qubit] : weights[qubit]) = in.pwdata;
       }
     } else if (group_window) {
-      if (state != kStopped || in.pstrb != 0xF) {
+      if (state != kStateStopped || in.pstrb != 0xF) {
         error = true;
       } else {
         for (int b = 0; b < 32; ++b) {
@@ -708,9 +638,9 @@ Outputs Model::State::step(const Inputs& in) {
       uint32_t data = in.pwdata & byte_mask;
       switch (address) {
         case kRegCtrl: {
-          bool start = (data >> kCtrlStart) & 1;
-          bool stop = (data >> kCtrlStop) & 1;
-          if (start && (stop || state != kStopped)) {
+          bool start = (data & kCtrlStart) != 0;
+          bool stop = (data & kCtrlStop) != 0;
+          if (start && (stop || state != kStateStopped)) {
             error = true;
             break;
           }
@@ -718,9 +648,9 @@ Outputs Model::State::step(const Inputs& in) {
           ctrl_byte = uint8_t(in.pwdata);
           apb_start = start;
           apb_stop = stop;
-          apb_clear_errors = (data >> kCtrlClearErrors) & 1;
-          apb_frame_clear = (data >> kCtrlFrameClear) & 1;
-          apb_counter_clear = (data >> kCtrlCounterClear) & 1;
+          apb_clear_errors = (data & kCtrlClearErrors) != 0;
+          apb_frame_clear = (data & kCtrlFrameClear) != 0;
+          apb_counter_clear = (data & kCtrlCounterClear) != 0;
           break;
         }
         case kRegEntry: write_entry = true; break;
@@ -734,20 +664,20 @@ Outputs Model::State::step(const Inputs& in) {
   }
 
   // core: start, stop and issue
-  bool start = (apb_start || (trig_last && arm)) && state == kStopped;
+  bool start = (apb_start || (trig_last && arm)) && state == kStateStopped;
   // the program window holds the memory in the first cycle of a read and in a write that is
   // carried out
   bool window_busy = access && program_window &&
-                     (in.pwrite ? state == kStopped && in.pstrb == 0xF : out.prdata_mask == 0);
+                     (in.pwrite ? state == kStateStopped && in.pstrb == 0xF : out.prdata_mask == 0);
   Issue issue;
   // a stop acts in the cycle after its write
   bool stop_now = stop_pending;
-  stop_pending = apb_stop && state != kStopped;
-  if (stop_now && state != kStopped) {
+  stop_pending = apb_stop && state != kStateStopped;
+  if (stop_now && state != kStateStopped) {
     issue.halt = true;
     issue.cause = kCauseStop;
     issue.halt_pc = pc;
-  } else if (state == kRunning) {
+  } else if (state == kStateRunning) {
     core_cycle(&issue);
   }
   if (issue.late) increments[kCntLate] = 1;
@@ -786,7 +716,7 @@ Outputs Model::State::step(const Inputs& in) {
     pending[type].pop_front();
   }
   increments[kCntMissing] = missing;
-  if (missing) irq_set |= 1u << kIrqMissing;
+  if (missing) irq_set |= kIrqMissing;
 
   // round beats taken
   bool taken[2] = {false, false};
@@ -807,7 +737,7 @@ Outputs Model::State::step(const Inputs& in) {
     Beat& beat = closed[type].front();
     if (overrun[type]) {
       increments[kCntOverrun] += 1;
-      irq_set |= 1u << kIrqOverrun | 1u << kIrqInvalid;
+      irq_set |= kIrqOverrun | kIrqInvalid;
     } else {
       queue[type].push_back(beat);
     }
@@ -840,24 +770,24 @@ Outputs Model::State::step(const Inputs& in) {
     halt_pc = issue.halt_pc;
     halt_time = timer;
     if (issue.cause == kCauseHalt) {
-      state = idle ? kStopped : kDraining;
+      state = idle ? kStateStopped : kStateDraining;
       if (idle) done_next = true;
     } else {
-      state = kStopped;
+      state = kStateStopped;
       for (auto& port : ports) port.clear();
       pending[kTypeX].clear();
       pending[kTypeZ].clear();
-      if (issue.cause != kCauseStop) irq_set |= 1u << kIrqError;
+      if (issue.cause != kCauseStop) irq_set |= kIrqError;
     }
-  } else if (state == kDraining && idle) {
-    state = kStopped;
+  } else if (state == kStateDraining && idle) {
+    state = kStateStopped;
     done_next = true;
   }
-  if (state_now != kStopped) timer = (timer + 1) & kTimerMask;
+  if (state_now != kStateStopped) timer = (timer + 1) & kTimerMask;
 
   // start
   if (start) {
-    state = kRunning;
+    state = kStateRunning;
     timer = 0;
     pc = entry & 0xFFF;
     // a program-window read that starts with the run holds the first fetch for one cycle
@@ -911,7 +841,7 @@ Outputs Model::State::step(const Inputs& in) {
     }
     if (duplicate) {
       increments[kCntDuplicate] += 1;
-      irq_set |= 1u << kIrqDuplicate;
+      irq_set |= kIrqDuplicate;
     }
   }
 
@@ -919,7 +849,7 @@ Outputs Model::State::step(const Inputs& in) {
   for (const IqBeat& beat : iq_pipe) {
     if (beat.taken + 1 != cycle) continue;
     increments[beat.dropped ? kCntIqDrop : kCntIq] += 1;
-    if (beat.dropped) irq_set |= 1u << kIrqDrop;
+    if (beat.dropped) irq_set |= kIrqDrop;
   }
   if (in.iq_valid) {
     IqBeat beat{cycle, false, int(in.iq_data & 0xFFFF), false};
@@ -956,7 +886,7 @@ Outputs Model::State::step(const Inputs& in) {
     if (bit_of(record, 170)) {
       frame_invalid = true;
       increments[kCntFailed] += 1;
-      irq_set |= 1u << kIrqFailed | 1u << kIrqInvalid;
+      irq_set |= kIrqFailed | kIrqInvalid;
     }
   }
   if (overrun[kTypeX] || overrun[kTypeZ]) frame_invalid = true;
@@ -979,8 +909,8 @@ Outputs Model::State::step(const Inputs& in) {
 
   // register writes
   if (write_ctrl) {
-    arm = (ctrl_byte >> kCtrlArm) & 1;
-    readout_en = (ctrl_byte >> kCtrlReadoutEn) & 1;
+    arm = (ctrl_byte & kCtrlArm) != 0;
+    readout_en = (ctrl_byte & kCtrlReadoutEn) != 0;
   }
   if (write_entry) entry = ((entry & ~byte_mask) | (in.pwdata & byte_mask)) & 0xFFF;
   if (write_timeout) timeout = (timeout & ~byte_mask) | (in.pwdata & byte_mask);

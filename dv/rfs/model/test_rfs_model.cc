@@ -4,10 +4,12 @@
 #include <vector>
 
 #include "sar_rfs_isa.h"
+#include "sar_rfs_map.h"
 #include "sar_rfs_model.h"
 #include "sar_rfs_progen.h"
 
 using namespace rfs;
+using namespace rfs::regs;
 
 namespace {
 
@@ -28,30 +30,6 @@ void expect_eq(T seen, T expected, const std::string& name) {
   expect(seen == expected, name,
          "seen " + std::to_string(uint64_t(seen)) + ", expected " + std::to_string(uint64_t(expected)));
 }
-
-constexpr uint16_t kRegCtrl = 0x0004;
-constexpr uint16_t kRegStatus = 0x0008;
-constexpr uint16_t kRegEntry = 0x000C;
-constexpr uint16_t kRegTimeout = 0x0010;
-constexpr uint16_t kRegIrqEnable = 0x0014;
-constexpr uint16_t kRegIrqStatus = 0x0018;
-constexpr uint16_t kRegHaltTimeLo = 0x001C;
-constexpr uint16_t kRegSentX = 0x0024;
-constexpr uint16_t kRegCoveredX = 0x0028;
-constexpr uint16_t kRegCounterBase = 0x0040;
-constexpr uint16_t kRegFrameX = 0x0080;
-constexpr uint16_t kRegFrameZ = 0x00A0;
-constexpr uint16_t kRegGroup = 0x0100;
-constexpr uint16_t kRegTable = 0x1000;
-constexpr uint16_t kRegProgram = 0x8000;
-
-enum { kCntEvents = 0, kCntLate, kCntIq, kCntIqDrop, kCntDuplicate, kCntMissing, kCntRoundsX,
-       kCntRoundsZ, kCntOverrun, kCntRecordsX, kCntRecordsZ, kCntFailed };
-
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kStop = 1u << 1;
-constexpr uint32_t kReadoutEn = 1u << 3;
-constexpr uint32_t kFrameClearBit = 1u << 5;
 
 struct Seen {
   uint64_t cycle;
@@ -193,12 +171,12 @@ class Bench {
   }
 
   void readout(bool enable) {
-    ctrl = enable ? (ctrl | kReadoutEn) : (ctrl & ~kReadoutEn);
+    ctrl = enable ? (ctrl | kCtrlReadoutEn) : (ctrl & ~kCtrlReadoutEn);
     write(kRegCtrl, ctrl);
   }
 
   // returns the start cycle s, the access cycle of the CTRL write
-  uint64_t start() { return write(kRegCtrl, ctrl | kStart).cycle; }
+  uint64_t start() { return write(kRegCtrl, ctrl | kCtrlStart).cycle; }
 
   std::vector<Seen> on_port(int port) const {
     std::vector<Seen> seen;
@@ -646,7 +624,7 @@ void test_frame_clear() {
   bench.run_until(s + 10);
   expect_eq(bench.model.cause(), 4, "frame halt, cause");
   expect_eq(bench.model.halt_time(), uint64_t(1), "frame halt, at the first wait cycle");
-  Apb clear = bench.write(kRegCtrl, kFrameClearBit);
+  Apb clear = bench.write(kRegCtrl, kCtrlFrameClear);
   expect(!clear.error, "frame clear over APB");
   bench.idle();
   expect(!bench.model.frame_invalid(), "frame clear over APB, frame-invalid cleared");
@@ -663,10 +641,10 @@ void test_apb() {
   uint64_t s = bench.start();
   Apb busy = bench.write(kRegProgram, 0);
   expect(busy.error, "apb, program write while running");
-  Apb again = bench.write(kRegCtrl, kStart);
+  Apb again = bench.write(kRegCtrl, kCtrlStart);
   expect(again.error, "apb, start while running");
   bench.run_until(s + 30);
-  Apb count = bench.read(kRegCounterBase + 4 * kCntEvents);
+  Apb count = bench.read(kRegCounters + 4 * kCntEvents);
   expect(!count.error && count.data == 2 && count.waits == 0 && count.mask == 0xFFFFFFFFu,
          "apb, counter read");
   Apb low = bench.read(kRegProgram + 8);
@@ -678,24 +656,24 @@ void test_apb() {
   expect(bench.write(kRegStatus, 0).error, "apb, read-only register");
   expect(bench.write(0x0034, 0).error, "apb, unmapped address");
   expect(bench.write(kRegProgram, 0, 0x7).error, "apb, window write with a strobe clear");
-  expect(bench.write(kRegCtrl, kStart | kStop).error, "apb, start and stop together");
-  expect(!bench.write(kRegCtrl, kStop).error, "apb, stop while stopped");
+  expect(bench.write(kRegCtrl, kCtrlStart | kCtrlStop).error, "apb, start and stop together");
+  expect(!bench.write(kRegCtrl, kCtrlStop).error, "apb, stop while stopped");
   bench.readout(true);
   expect(bench.read(kRegTable).error, "apb, table read while readout is enabled");
   expect(bench.read(kRegTable).waits == 1, "apb, table read keeps its wait state");
   bench.write(kRegEntry, 0x1234);
   expect_eq(bench.read(kRegEntry).data, 0x234u, "apb, ENTRY width");
-  bench.write(kRegCounterBase, 0);
-  expect_eq(bench.read(kRegCounterBase).data, 2u, "apb, counters unchanged by a refused write");
+  bench.write(kRegCounters, 0);
+  expect_eq(bench.read(kRegCounters).data, 2u, "apb, counters unchanged by a refused write");
   bench.write(kRegCtrl, bench.ctrl | 1u << 6);
-  expect_eq(bench.read(kRegCounterBase).data, 0u, "apb, COUNTER_CLEAR");
+  expect_eq(bench.read(kRegCounters).data, 0u, "apb, COUNTER_CLEAR");
 
   // stop while running
   Bench stop;
   stop.load({wait(100), event(2, 1, 1, 0), halt()});
   uint64_t start = stop.start();
   stop.run_until(start + 10);
-  Apb write = stop.write(kRegCtrl, kStop);
+  Apb write = stop.write(kRegCtrl, kCtrlStop);
   stop.idle(200);
   expect_eq(stop.model.cause(), 7, "stop, cause");
   expect_eq(stop.model.pc(), uint32_t(2), "stop while draining, PC of the HALT");
@@ -717,7 +695,7 @@ void test_apb() {
   busy_stop.load({set(0, 0), branch(kAlways, 0, false, false, 3), halt(), sync(false, false), halt()});
   start = busy_stop.start();
   busy_stop.run_until(start + 8);
-  busy_stop.write(kRegCtrl, kStop);
+  busy_stop.write(kRegCtrl, kCtrlStop);
   busy_stop.idle();
   expect_eq(busy_stop.model.cause(), 7, "stop while running, cause");
   expect_eq(busy_stop.model.pc(), uint32_t(3), "stop while running, PC of the waiting SYNC");

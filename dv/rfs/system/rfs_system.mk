@@ -7,12 +7,12 @@ RFS_SYSTEM_JOBS ?= $(NPROC)
 RFS_SYSTEM_ARGS ?=
 RFS_SYSTEM_LONG_ARGS ?= runs=6 rounds=160
 
-RFS_SYSTEM_CXX := $(addprefix $(RFS_SYSTEM_DIR)/,system.cc patch.cc) \
+RFS_SYSTEM_CXX := $(addprefix $(RFS_SYSTEM_DIR)/,system.cc patch.cc) dv/common/case_runner.cc \
   dv/rfs/sampler/sar_rfs_sampler.cc dv/model/sar_model.cc dv/sampler/sar_sampler.cc
 RFS_SYSTEM_SELFTEST_CXX := $(addprefix $(RFS_SYSTEM_DIR)/,selftest.cc patch.cc) \
   dv/rfs/sampler/sar_rfs_sampler.cc dv/model/sar_model.cc dv/sampler/sar_sampler.cc
 RFS_SYSTEM_HEADERS := $(wildcard $(RFS_SYSTEM_DIR)/*.h dv/rfs/sampler/*.h dv/model/*.h \
-  dv/sampler/*.h dv/rfs/model/sar_rfs_isa.h)
+  dv/sampler/*.h dv/common/*.h dv/rfs/model/sar_rfs_isa.h dv/rfs/model/sar_rfs_map.h sw/sar_rfs_regs.h)
 RFS_SYSTEM_CFLAGS := -std=c++17 -O2
 
 # both designs and the sequencer's bound checkers in one model

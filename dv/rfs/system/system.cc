@@ -1,4 +1,3 @@
-#include <sys/stat.h>
 #include <sys/wait.h>
 #include <unistd.h>
 
@@ -8,14 +7,15 @@
 #include <deque>
 #include <fstream>
 #include <functional>
-#include <map>
 #include <memory>
-#include <sstream>
 #include <stdexcept>
 #include <string>
 #include <vector>
 
+#include "../../common/case_runner.h"
+#include "../../common/verilated_top.h"
 #include "../model/sar_rfs_isa.h"
+#include "../model/sar_rfs_map.h"
 #include "../sampler/sar_rfs_sampler.h"
 #include "Vtb_rfs_system.h"
 #include "patch.h"
@@ -23,44 +23,13 @@
 
 using namespace rfs_system;
 namespace isa = rfs::isa;
+using namespace rfs::regs;
+using sar_cases::kFail;
+using sar_cases::kNotChecked;
+using sar_cases::kPass;
+using sar_cases::Verdict;
 
 namespace {
-
-// registers
-constexpr uint32_t kRegId = 0x0000;
-constexpr uint32_t kRegCtrl = 0x0004;
-constexpr uint32_t kRegStatus = 0x0008;
-constexpr uint32_t kRegTimeout = 0x0010;
-constexpr uint32_t kRegHaltTimeLo = 0x001C;
-constexpr uint32_t kRegSentX = 0x0024;
-constexpr uint32_t kRegCounters = 0x0040;
-constexpr uint32_t kRegFrameX = 0x0080;
-constexpr uint32_t kRegFrameZ = 0x00A0;
-constexpr uint32_t kRegGroup = 0x0100;
-constexpr uint32_t kRegTable = 0x1000;
-constexpr uint32_t kRegProgram = 0x8000;
-constexpr uint32_t kIdValue = 0x52465331;
-constexpr uint32_t kCtrlStart = 1u << 0;
-constexpr uint32_t kCtrlReadoutEn = 1u << 3;
-
-enum Counter : int {
-  kCntEvents,
-  kCntLate,
-  kCntIq,
-  kCntIqDrop,
-  kCntDuplicate,
-  kCntMissing,
-  kCntRoundsX,
-  kCntRoundsZ,
-  kCntOverrun,
-  kCntRecordsX,
-  kCntRecordsZ,
-  kCntFailed,
-  kCounters
-};
-const char* const kCounterNames[kCounters] = {
-    "CNT_EVENTS", "CNT_LATE",     "CNT_IQ",      "CNT_IQ_DROP", "CNT_DUPLICATE", "CNT_MISSING",
-    "CNT_ROUNDS_X", "CNT_ROUNDS_Z", "CNT_OVERRUN", "CNT_RECORDS_X", "CNT_RECORDS_Z", "CNT_FAILED"};
 
 // program
 constexpr int kRoundPeriod = 575;
@@ -83,48 +52,8 @@ constexpr uint16_t kHaltZero = 15;
 constexpr uint16_t kHaltOne = 17;
 constexpr uint32_t kTimeout = 400000;
 
-struct Failure : std::runtime_error {
-  using std::runtime_error::runtime_error;
-};
-
-struct Case {
-  std::string name;
-  uint64_t seed = 1;
-  std::map<std::string, std::string> params;
-
-  std::string text(const std::string& key, const std::string& fallback) const {
-    auto it = params.find(key);
-    return it == params.end() ? fallback : it->second;
-  }
-  int64_t integer(const std::string& key, int64_t fallback) const {
-    auto it = params.find(key);
-    return it == params.end() ? fallback : std::stoll(it->second, nullptr, 0);
-  }
-  double real(const std::string& key, double fallback) const {
-    auto it = params.find(key);
-    return it == params.end() ? fallback : std::stod(it->second);
-  }
-  std::string line() const {
-    std::string out = name + " " + std::to_string(seed);
-    for (const auto& p : params) out += " " + p.first + "=" + p.second;
-    return out;
-  }
-};
-
-bool parse_case(const std::string& line, Case* out) {
-  std::istringstream words(line.substr(0, line.find('#')));
-  std::string word;
-  *out = Case();
-  if (!(words >> out->name)) return false;
-  if (!(words >> word)) return false;
-  out->seed = std::stoull(word, nullptr, 0);
-  while (words >> word) {
-    size_t eq = word.find('=');
-    if (eq == std::string::npos || eq == 0) return false;
-    out->params[word.substr(0, eq)] = word.substr(eq + 1);
-  }
-  return true;
-}
+using sar_cases::Case;
+using sar_cases::Failure;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -149,44 +78,18 @@ struct Access {
 // the system top, one call of cycle() per clock period
 class System {
  public:
-  explicit System(const Case& c) {
-    context_ = std::make_unique<VerilatedContext>();
-    const char* argv[] = {"sim"};
-    context_->commandArgs(1, argv);
-    context_->randSeed(static_cast<int>(c.seed & 0x7fffffff));
-    context_->fatalOnError(false);
-    top_ = std::make_unique<Vtb_rfs_system>(context_.get(), "top");
-    top_->clk = 0;
-    top_->eval();
-  }
-  ~System() {
-    top_->final();
-#if VM_COVERAGE
-    // every case process writes its own file, merged afterwards
-    const char* dir = std::getenv("SAR_COVERAGE_DIR");
-    std::string path = std::string(dir ? dir : ".") + "/coverage_" + std::to_string(getpid()) + ".dat";
-    context_->coveragep()->write(path.c_str());
-#endif
-  }
+  explicit System(const Case& c) : top_({}, c.seed, "SAR_COVERAGE_DIR") { top_.pins().eval(); }
 
-  Vtb_rfs_system& pins() { return *top_; }
+  Vtb_rfs_system& pins() { return top_.pins(); }
   void settle() {
-    top_->clk = 0;
-    top_->eval();
+    top_.pins().clk = 0;
+    top_.pins().eval();
   }
-  void edge() {
-    top_->clk = 1;
-    top_->eval();
-    context_->timeInc(1);
-    top_->clk = 0;
-    top_->eval();
-    context_->timeInc(1);
-  }
-  bool errored() const { return context_->gotError() || context_->gotFinish(); }
+  void edge() { top_.clock(); }
+  bool errored() const { return top_.errored(); }
 
  private:
-  std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vtb_rfs_system> top_;
+  sar_cases::VerilatedTop<Vtb_rfs_system> top_;
 };
 
 class Bench {
@@ -762,8 +665,6 @@ bool Bench::finish() {
   return errors_.empty();
 }
 
-enum Verdict : int { kPass = 0, kFail = 1, kNotChecked = 2 };
-
 // a case with a run whose logical outcome the model cannot vouch for is not a pass
 int run_case(const Case& c) {
   std::printf("test: %s\n", c.line().c_str());
@@ -791,120 +692,57 @@ int run_case(const Case& c) {
   }
 }
 
-// cases in child processes, each with its own log
-int run_list(const std::string& path, int jobs, const std::string& logs,
-             const std::vector<std::string>& extra) {
-  std::ifstream in(path);
-  if (!in) {
-    std::printf("error: cannot read %s\n", path.c_str());
-    return 1;
-  }
-  std::vector<Case> cases;
-  std::string line;
-  while (std::getline(in, line)) {
-    size_t start = line.find_first_not_of(" \t\r");
-    if (start == std::string::npos || line[start] == '#') continue;
-    Case c;
-    if (!parse_case(line, &c)) {
-      std::printf("FAIL %s: cannot parse '%s'\n", path.c_str(), line.c_str());
-      return 1;
-    }
-    for (const auto& word : extra) c.params[word.substr(0, word.find('='))] = word.substr(word.find('=') + 1);
-    cases.push_back(c);
-  }
-  mkdir(logs.c_str(), 0755);
+void report_line(const std::string& text, bool pass) {
+  bool keep = text.rfind("figure: ", 0) == 0 || text.rfind("run ", 0) == 0 ||
+              text.rfind("note: ", 0) == 0 || (!pass && text.rfind("error: ", 0) == 0);
+  if (keep) std::printf("  %s\n", text.c_str());
+}
 
-  std::map<pid_t, std::pair<Case, std::string>> running;
-  size_t next = 0;
-  int passed = 0;
-  int failed = 0;
-  int unchecked = 0;
-  while (next < cases.size() || !running.empty()) {
-    while (next < cases.size() && int(running.size()) < jobs) {
-      const Case& c = cases[next];
-      std::string log = logs + "/" + std::to_string(next) + "_" + c.name + "_" + std::to_string(c.seed) + ".log";
-      std::fflush(stdout);
-      pid_t pid = fork();
-      if (pid == 0) {
-        if (!std::freopen(log.c_str(), "w", stdout)) _exit(1);
-        int rc = run_case(c);
-        std::fflush(stdout);
-        _exit(rc);
-      }
-      running[pid] = {c, log};
-      ++next;
-    }
-    int status = 0;
-    pid_t done = wait(&status);
-    if (done <= 0) break;
-    auto it = running.find(done);
-    if (it == running.end()) continue;
-    int verdict = WIFEXITED(status) ? WEXITSTATUS(status) : kFail;
-    bool pass = verdict == kPass;
-    std::ifstream result(it->second.second);
-    std::string text;
-    while (std::getline(result, text)) {
-      bool keep = text.rfind("figure: ", 0) == 0 || text.rfind("run ", 0) == 0 ||
-                  text.rfind("note: ", 0) == 0 || (!pass && text.rfind("error: ", 0) == 0);
-      if (keep) std::printf("  %s\n", text.c_str());
-    }
+// the run lines of a case's log ahead of its verdict
+Verdict report(const sar_cases::Finished& done) {
+  int code = WIFEXITED(done.status) && !done.timed_out ? WEXITSTATUS(done.status) : kFail;
+  Verdict verdict = code == kPass || code == kNotChecked ? Verdict(code) : kFail;
+  std::ifstream result(done.log);
+  std::string text;
+  while (std::getline(result, text)) report_line(text, verdict == kPass);
+  if (done.timed_out) {
+    std::printf("FAIL %s: no result after %d s, log %s\n", done.test.line().c_str(), done.timeout,
+                done.log.c_str());
+  } else {
     std::printf("%s %s (log %s)\n",
-                pass ? "PASS" : verdict == kNotChecked ? "NOT CHECKED" : "FAIL",
-                it->second.first.line().c_str(), it->second.second.c_str());
-    std::fflush(stdout);
-    if (pass) {
-      ++passed;
-    } else if (verdict == kNotChecked) {
-      ++unchecked;
-    } else {
-      ++failed;
-    }
-    running.erase(it);
+                verdict == kPass ? "PASS" : verdict == kNotChecked ? "NOT CHECKED" : "FAIL",
+                done.test.line().c_str(), done.log.c_str());
   }
-  std::printf("rfs system: %d passed, %d failed, %d not checked\n", passed, failed, unchecked);
-  return failed || unchecked || passed == 0 ? 1 : 0;
+  std::fflush(stdout);
+  return verdict;
+}
+
+void usage() {
+  std::printf("usage: sim --list FILE [--jobs N] [--logs DIR] [KEY=VALUE ...]\n"
+              "       sim --test memory [--seed N] [KEY=VALUE ...]\n");
 }
 
 }  // namespace
 
 int main(int argc, char** argv) {
-  std::string list;
-  std::string logs = "logs";
-  std::string test = "memory";
-  uint64_t seed = 1;
-  int jobs = 1;
-  std::vector<std::string> extra;
-  for (int i = 1; i < argc; ++i) {
-    std::string arg = argv[i];
-    auto value = [&]() -> std::string {
-      if (i + 1 >= argc) {
-        std::printf("missing value after %s\n", arg.c_str());
-        std::exit(2);
-      }
-      return argv[++i];
-    };
-    if (arg == "--list") {
-      list = value();
-    } else if (arg == "--logs") {
-      logs = value();
-    } else if (arg == "--jobs") {
-      jobs = std::max(1, std::stoi(value()));
-    } else if (arg == "--test") {
-      test = value();
-    } else if (arg == "--seed") {
-      seed = std::stoull(value(), nullptr, 0);
-    } else if (arg.find('=') != std::string::npos) {
-      extra.push_back(arg);
-    } else {
-      std::printf("usage: sim --list FILE [--jobs N] [--logs DIR] [KEY=VALUE ...]\n"
-                  "       sim --test memory [--seed N] [KEY=VALUE ...]\n");
-      return 2;
-    }
+  sar_cases::Command command;
+  command.test = "memory";
+  if (!sar_cases::parse_command(argc, argv, &command) || command.names) {
+    usage();
+    return 2;
   }
-  if (!list.empty()) return run_list(list, jobs, logs, extra);
+  if (!command.list.empty()) {
+    sar_cases::Runner runner;
+    runner.label = "rfs system";
+    runner.timeout = 0;
+    runner.count_unchecked = true;
+    runner.run = run_case;
+    runner.report = report;
+    return sar_cases::run_list(runner, command);
+  }
   Case c;
-  c.name = test;
-  c.seed = seed;
-  for (const auto& word : extra) c.params[word.substr(0, word.find('='))] = word.substr(word.find('=') + 1);
+  c.name = command.test;
+  c.seed = command.seed;
+  sar_cases::add_extra(command.extra, &c);
   return run_case(c);
 }
