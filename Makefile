@@ -84,6 +84,24 @@ gate-sim:
 gate-test:
 	$(call gate_test,dv/gate/harness.f,sar_ufd,$(SYNTH_ROOT)/sar_ufd/units/sar_ufd.v,$(GATE_ROOT)/sar_ufd/harness,$(HARNESS_CXX),$(HARNESS_CFLAGS),dv/tests/cases/gate.list)
 
+# the sequencer's gate-level checks take the synthesized netlist, or the routed one with
+# RFS_GATE_NETLIST=routed
+RFS_GATE_NETLIST ?= synth
+rfs_gate_netlist.synth := $(SYNTH_ROOT)/sar_rfs/sar_rfs.v
+rfs_gate_netlist.routed := $(PNR_ROOT)/sar_rfs/results/asap7/sar_rfs/base/6_final.v
+rfs_gate_dir.synth := $(GATE_ROOT)/sar_rfs
+rfs_gate_dir.routed := $(GATE_ROOT)/sar_rfs/routed
+RFS_GATE_NETLIST_FILE = $(or $(rfs_gate_netlist.$(RFS_GATE_NETLIST)),\
+  $(error RFS_GATE_NETLIST is synth or routed, not $(RFS_GATE_NETLIST)))
+RFS_GATE_DIR = $(rfs_gate_dir.$(RFS_GATE_NETLIST))
+
+.PHONY: gate-sim-sar_rfs gate-test-sar_rfs
+gate-sim-sar_rfs:
+	$(call gate_sim,dv/gate/rfs/tb.f,tb_rfs_gate,$(RFS_GATE_NETLIST_FILE),$(RFS_GATE_DIR)/sim,1)
+
+gate-test-sar_rfs:
+	$(call gate_test,dv/gate/rfs/harness.f,sar_rfs,$(RFS_GATE_NETLIST_FILE),$(RFS_GATE_DIR)/harness,$(RFS_HARNESS_CXX),$(RFS_CFLAGS),dv/tests/cases/rfs_gate.list)
+
 coverage: top-coverage rfs-coverage
 
 model-check:
