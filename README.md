@@ -239,7 +239,9 @@ and their properties on the top-level list) and `mutants-rfs`. Outside CI, `make
 runs the standard round program for 10,000 rounds, `make rfs-system-long` runs longer memory
 experiments, `make mutants-proofs-rfs` proves the equal mutants, `make synth-sar_rfs` synthesizes
 the block, `make pnr-sar_rfs` lays it out at both corners from the flat netlist (about 8
-minutes), and `make equiv-sar_rfs` proves the synthesized and routed netlists equal to the RTL.
+minutes), `make equiv-sar_rfs` proves the synthesized and routed netlists equal to the RTL, and
+`make gate-sim-sar_rfs` and `make gate-test-sar_rfs` simulate the synthesized netlist, or the routed
+one with `RFS_GATE_NETLIST=routed`.
 
 ## Measured results
 
@@ -269,14 +271,16 @@ minutes), and `make equiv-sar_rfs` proves the synthesized and routed netlists eq
 | layout: router DRC, antenna violations, unrouted nets | 0, 0, 0 | 0 | `pnr-sar_rfs` |
 | layout: die area, utilization | 76,790 um2 (277.1 um square), 38.3% | none | `pnr-sar_rfs` |
 | equivalence of the synthesized and the routed netlist to the RTL, flat | proved, proved | proved | `equiv-sar_rfs` |
+| from unknown values, control outputs known after reset, a program of 4 events, both netlists | passes | passes | `gate-sim-sar_rfs` |
+| top-level cases against the model on the synthesized and the routed netlist | 6 of 6, 6 of 6 | all | `gate-test-sar_rfs` |
 
 ## Known issues
 
 Each line is a check that fails or was not run, a missed target, a feature not yet built, or a
 weakness found by reasoning.
 
-- The sequencer's netlists have not been simulated at gate level, and no gate-level harness of
-  the sequencer exists yet.
+- The gate-level test of the sequencer runs six cases of the top-level list, one seed each, with
+  no reset in mid-run.
 - The ordering invariants of the event-queue proof close only in about 700 s, so `make formal`
   checks them to depth 7, and the proof of the watched event rests on them. The watched event is
   proved on ports 0 and 1; all 16 ports are covered by the accounting proof. The parity and turn of
