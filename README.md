@@ -65,7 +65,7 @@ and the layout keeps the unit modules and ports, so the routed netlist is proved
 | synthesis timing, slow corner | units kept | no failing endpoint | `synth` |
 | layout: routing, DRC, setup and hold at both corners | units kept | met | `pnr` |
 | equivalence, 8 units and the top | units kept, synthesized | proved | `equiv` |
-| equivalence, 8 units and the top | units kept, routed | 8 units proved, the top fails, see known issues | `equiv` |
+| equivalence, 8 units and the top | units kept, routed | proved | `equiv` |
 | from unknown values, control outputs known after reset, 12 records | units kept, synthesized | passes | `gate-sim` |
 | top-level test against the model, incidence check, backpressure | units kept, synthesized | passes | `gate-test` |
 | gate-level simulation of the routed netlist | routed | not run | none |
@@ -74,9 +74,11 @@ and the layout keeps the unit modules and ports, so the routed netlist is proved
 
 The figures of `synth`, `pnr`, `equiv`, `gate-sim`, `gate-test` and `coverage` below were
 measured on the RTL of commit e670189, and the RTL checks of the table were run on it too. The
-logs of the unit testbenches and of the 42 top-level tests, with their cycle counts, are identical
-to those of commit b0d1237, before the change. The figures of `top-perf` were measured for release
-1.0 on commit 7a64572 and were not run again, and neither were the mutants and the formal proofs of
+layout and the proofs of the routed netlist were measured again on commit 09cc0f2, which changes
+the layout settings and not the RTL, from the same synthesized netlist. The logs of the unit
+testbenches and of the 42 top-level tests, with their cycle counts, are identical to those of
+commit b0d1237, before the change. The figures of `top-perf` were measured for release 1.0 on
+commit 7a64572 and were not run again, and neither were the mutants and the formal proofs of
 `sar_seq`.
 
 ### Changes in 1.0.1
@@ -99,6 +101,13 @@ with the least margin:
 - The forwarding buffer reads the start mask of each placement pick off the span that the pick
   has built, with one prefix OR per pick instead of two.
 
+The layout also keeps the nets of unit outputs that copy a source whose complement is another
+output of the same unit. The repairs had fed input bit 6 of `u_graph`'s `grow_edge.req_wdata`
+from an inverter on bit 13 of `u_grow`'s `edges.req_wdata` in place of bit 6. The netlist was
+right, because inside `sar_grow` bit 13 copies bit 5 and bit 6 is its complement, but the proof
+of the top takes the units as black boxes and failed. With those nets kept, the routed top is
+proved.
+
 ## Measured results
 
 | figure | measured | target | make target |
@@ -117,14 +126,14 @@ with the least margin:
 | failing endpoints in synthesis, flat and units kept | 0, 0 | 0 | `synth` |
 | layout estimate of synthesis, flat and units kept | met by 10 ps and 1 ps | met | `synth` |
 | cells and area, units kept | 242,115 cells, 49,260 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
-| layout: worst setup slack, WC and BC | +143.0 ps, +565.2 ps | 0 ps or more | `pnr` |
-| layout: worst hold slack, WC and BC | +45.9 ps, +11.4 ps | 0 ps or more | `pnr` |
-| layout: rst_n setup slack, WC and BC | +170.1 ps, +565.2 ps | 0 ps or more | `pnr` |
-| layout: rst_n hold slack, WC and BC | +210.5 ps, +88.3 ps | 0 ps or more | `pnr` |
+| layout: worst setup slack, WC and BC | +36.3 ps, +521.6 ps | 0 ps or more | `pnr` |
+| layout: worst hold slack, WC and BC | +55.5 ps, +9.5 ps | 0 ps or more | `pnr` |
+| layout: rst_n setup slack, WC and BC | +134.3 ps, +521.6 ps | 0 ps or more | `pnr` |
+| layout: rst_n hold slack, WC and BC | +146.8 ps, +55.3 ps | 0 ps or more | `pnr` |
 | layout: ports with a minimum and a maximum delay | 478 of 478 | all | `pnr` |
 | layout: router DRC, antenna violations, unrouted nets | 0, 0, 0 | 0 | `pnr` |
-| layout: die area, utilization | 129,161 um2, 42.4% | none | `pnr` |
-| equivalence proofs passed, synthesized and routed | 9 of 9, 8 of 9 | all | `equiv` |
+| layout: die area, utilization | 129,161 um2, 42.2% | none | `pnr` |
+| equivalence proofs passed, synthesized and routed | 9 of 9, 9 of 9 | all | `equiv` |
 | gate-level test at 0.3%: windows checked against the model | 12 of 12 | all | `gate-test` |
 
 ## Known issues
@@ -132,19 +141,20 @@ with the least margin:
 Each line is a check that fails or was not run, a missed target, a feature not yet built, or a
 weakness found by reasoning.
 
-- The proof of the routed top, with the units as black boxes, fails at the input
-  `grow_edge.req_wdata[6]` of `u_graph`. The layout's repair feeds that pin through an inverter
-  from bit 13 of `u_grow`'s `edges.req_wdata`, in place of bit 6. Inside the routed `sar_grow`,
-  bit 13 is a copy of bit 5 and bit 6 is its complement, so the netlist is right, but the proof of
-  the top cannot see into `u_grow`. With that pin fed from bit 6 in a copy of the netlist, the
-  same proof passes. The layout settings keep buffers and logic off the units' ports, not such a
-  repair between two units.
+- The layout keeps the nets of only those unit outputs that copy a source whose complement is
+  also an output (16 nets). Outputs that copy one source with the same polarity (2,259 bits, most
+  of them responses that `sar_uf` and `sar_graph` send to two clients) stay free for the repairs.
+  A repair that fed the loads of one of them from a sibling output would fail the proof of the top
+  again. None did in this layout or in the trial runs of its placement and repairs.
 - The synthesis of the release netlist meets the ideal clock by 8.3 ps and its layout estimate by
   1 ps, a thin margin. Synthesis trades the spare time of a unit kept in place for area, so an
   edit of `sar_uf` moves these paths by tens of picoseconds either way. Subsets and other
   equivalent forms of the 1.0.1 changes left between 1 and 677 endpoints failing at the ideal
   clock, in `sar_uf` and also in other units, which they do not touch.
-- Hold slack at the fast corner is +11.4 ps after the layout's hold repair, a thin margin.
+- Hold slack at the fast corner is +9.5 ps after the layout's hold repair, a thin margin. The
+  hold buffers on the paths from the stream inputs into `u_ingest` also set the worst setup slack
+  at the slow corner. Its path from `s_axis_tdata[105]` to `beat_next_q[26]` holds 29 of them and
+  meets by 36.3 ps, where the previous layout of the same netlist met by 143.0 ps.
 - The root-table data proofs (root, merge, flags) are bounded at depth 16 at 8 vertices and
   2 lanes. The depth that covers every hazard cover plus the unite bound of 18 cycles is 32 for
   the partition tasks and 37 for the lifecycle tasks, and two attempts (abc bmc3, then smtbmc
@@ -157,7 +167,7 @@ weakness found by reasoning.
   reads is tied to zero at the top in both designs of the top's proof, which the unit's own proof
   justifies.
 - The proof of `sar_grow` needs its two-step route through a netlist of its own synthesis and
-  takes 15 to 25 minutes for each netlist. A routed run beside the CI checks used up the search
+  takes 14 to 25 minutes for each netlist. A routed run beside the CI checks used up the search
   share of its second step with no answer (exit 2), and the same proof passed when run alone.
 - The routed netlist has not been simulated. The gate-level test runs one seed of 12 windows at
   0.3% in two states, with no failed window, no reset in mid-stream and no register write.
