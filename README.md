@@ -79,7 +79,7 @@ and the layout keeps the unit modules and ports, so the routed netlist is proved
 | top-level test against the model, incidence check, backpressure | units kept, synthesized | passes | `gate-test` |
 | gate-level simulation of the routed netlist | routed | not run | none |
 | lint, elaboration, unit and top-level tests, coverage, formal proofs of `sar_uf` | RTL | pass | `lint`, `elab`, `test`, `coverage`, `formal-sar_uf_*` |
-| mutants, formal proofs of `sar_seq` | RTL | passed for release 1.0, not run again | `ci` |
+| mutants, formal proofs of `sar_seq` | RTL | pass in `.ci/run` on a clean clone of commit ae71e47 | `ci` |
 
 The figures of `synth`, `pnr`, `equiv`, `gate-sim`, `gate-test` and `coverage` below were
 measured on the RTL of commit e670189, and the RTL checks of the table were run on it too. The
@@ -87,8 +87,8 @@ layout and the proofs of the routed netlist were measured again on commit 09cc0f
 the layout settings and not the RTL, from the same synthesized netlist. The logs of the unit
 testbenches and of the 42 top-level tests, with their cycle counts, are identical to those of
 commit b0d1237, before the change. The figures of `top-perf` were measured for release 1.0 on
-commit 7a64572 and were not run again, and neither were the mutants and the formal proofs of
-`sar_seq`.
+commit 7a64572 and were not run again. The mutants and the formal proofs of `sar_seq` passed in
+`.ci/run` on a clean clone of commit ae71e47, which holds the RTL of commit e670189.
 
 ### Changes in 1.0.1
 
