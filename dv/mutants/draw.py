@@ -42,8 +42,6 @@ BLOCKS = {
             'sar_rfs_event', 'sar_rfs_csr')},
     },
 }
-TABLE = BLOCKS['sar_ufd']['table']
-TESTS = BLOCKS['sar_ufd']['tests']
 
 HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault that dv/mutants/run.py applies to a copy
@@ -71,7 +69,7 @@ def unescape(text):
     return re.sub(r'\\(.)', lambda m: '\t' if m.group(1) == 't' else m.group(1), text)
 
 
-def read_table(path=TABLE):
+def read_table(path):
     rows, comments = [], []
     if not os.path.exists(path):
         return rows, comments
@@ -129,7 +127,7 @@ def git(*args):
                           check=True).stdout
 
 
-def unit_of(path, tests=TESTS):
+def unit_of(path, tests):
     name = os.path.basename(path)
     if not name.endswith('.sv') or name.endswith(('_pkg.sv', '_if.sv')):
         return None
