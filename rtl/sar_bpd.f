@@ -1,0 +1,2 @@
+-f rtl/ram.f
+-f rtl/sar_bpd_design.f

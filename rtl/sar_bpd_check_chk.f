@@ -1,0 +1,2 @@
+rtl/bpd/bind/sar_bpd_check_chk.sv
+rtl/bpd/bind/sar_bpd_check_bind.sv

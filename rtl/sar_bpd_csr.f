@@ -1,0 +1,1 @@
+rtl/bpd/sar_bpd_csr.sv

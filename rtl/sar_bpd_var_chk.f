@@ -1,0 +1,2 @@
+rtl/bpd/bind/sar_bpd_var_chk.sv
+rtl/bpd/bind/sar_bpd_var_bind.sv
