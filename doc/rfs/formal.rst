@@ -2,11 +2,12 @@
 Sarissa-RFS formal proofs
 =========================
 
-SymbiYosys checks three units of Sarissa-RFS against free stimulus that obeys the contract of
-the units around them: the event queues (sar_rfs_event), round assembly (sar_rfs_round) and the
-core (sar_rfs_core). Every unit keeps the sizes of the package: 16 ports of 8 entries, 16-bit
-event times and deadlines, a horizon of 16,384 cycles, 4 pending ROUNDs and 16 closed rounds per
-type, 84 checks per type and 169 data qubits. No RTL parameter was added for the proofs.
+SymbiYosys checks three units of Sarissa-RFS against free stimulus that obeys the contract of the
+units around them: the event queues (sar_rfs_event), round assembly with its round queues
+(sar_rfs_round) and the core with its cursor distance (sar_rfs_core). Every unit keeps the sizes of
+the package: 16 ports of 8 entries, 16-bit event times and deadlines, a horizon of 16,384 cycles, 4
+pending ROUNDs and 16 closed rounds per type, 84 checks per type and 169 data qubits. No RTL
+parameter was added for the proofs.
 
 Each unit has a harness in ``formal/rfs`` that instantiates it, drives its inputs from free
 choices and holds the properties as immediate assertions, because read_slang takes no
@@ -16,8 +17,8 @@ its ghost state to the state of the unit, so that the induction closes. These in
 proved with the properties or in a task of their own. Each property also runs as a concurrent assertion in the
 simulator (see Checkers in the simulator).
 
-``make formal`` runs every task listed in ``formal/rfs/rfs_formal.mk`` with a time-out of 300 s.
-The reset is held in the first cycle only.
+``make formal-rfs`` runs every task listed in ``formal/rfs/rfs_formal.mk`` with a time-out of
+300 s. The reset is held in the first cycle only.
 
 Event queues
 ============
@@ -157,6 +158,56 @@ The invariants f_queued, f_list, f_last, f_watched_place, f_open_round and f_pre
 the pending list of each type holds the pending ROUNDs in deadline order, with entry i at most
 3 - i cycles past its deadline, and that the open round holds the watched result.
 
+Round queues
+============
+
+Contract
+--------
+
+The harness sar_rfs_round_queue_formal drives every input of sar_rfs_round from free choices,
+tready of both masters included, and holds no contract apart from the reset. The queues see the
+unit only through its closes, and their properties hold for any sequence of closes. The round
+that a close writes is the unit's own: the round signal of the type, the final flag of the head
+and the index register. Its bits are the subject of Round assembly.
+
+Properties
+----------
+
+For each type the harness counts the rounds held, which are the rounds closed into the queue and
+not yet taken. It keeps the index of the run, which a start clears, a final round clears at its
+close, and every other close advances, a dropped round included. A close while 16 rounds are held
+is a drop. At a close that is not a drop, a free choice can watch the round. The harness then
+keeps its beat (index, final flag and bits) and the number of rounds held ahead of it, which is
+the number held at the close less a beat taken in the same cycle. Every beat taken lowers that
+number by one, and the beat taken while it is zero is the watched round leaving.
+
+=================== ==========================================================================
+assertion           what it states
+=================== ==========================================================================
+f_drop_full         a closing round is dropped, and flagged as an overrun, exactly when 16
+                    rounds are held in its close cycle, also when a beat is taken in that cycle
+f_valid_held        tvalid is high exactly when a round is held
+f_watched_head      from the cycle after its close, whenever no round is ahead of it, the
+                    watched round is on the master with its index, final flag and bits and
+                    with the reserved bits zero, and it stays there until it is taken
+=================== ==========================================================================
+
+Because the choice is free, every round closed into a queue is watched in some trace. A round
+with h rounds ahead of it leaves with beat h + 1 taken after its close, so it leaves exactly once,
+and a round closed later stands behind it and leaves later. With f_drop_full and f_valid_held this
+states that every closed round that is not dropped leaves its master exactly once, in close order,
+with its index, and that no beat appears without a round.
+
+The invariants f_held (the count of the queue equals the rounds held, at most 16), f_index (the
+index register equals the index of the run) and f_watched_place (fewer rounds are ahead of the
+watched round than are held, and the queue entry at its place holds its beat) close the induction.
+
+``make formal-sar_rfs_round_queue_prove`` proves the properties and invariants at the package
+size, two queues of 16 rounds of 117 bits, by k-induction of depth 2 with bitwuzla.
+``make formal-sar_rfs_round_queue_cover`` reaches a full queue (c_full), a drop in a cycle in
+which a beat is taken (c_drop_at_take) and a watched round that leaves after the queue filled
+behind it (c_leaves_after_full), for both types.
+
 Core
 ====
 
@@ -199,44 +250,107 @@ f_wait_count       the cycle count of the harness equals the count of the core d
 The issue signal is one bit, so at most one instruction issues in a cycle. f_head_at_earliest
 makes the cycles counted by f_wait_bound start at E as the specification defines it.
 
+Cursor distance
+===============
+
+Contract
+--------
+
+The harness sar_rfs_core_cursor_formal drives sar_rfs_core as the core harness does, with every
+input free, the program window open only while the core is STOPPED and the program words free.
+
+Properties
+----------
+
+The harness keeps the cursor and the timer as 49-bit numbers. A start sets both to 0, and the
+timer counts in every cycle in which the core is not STOPPED. An issue adds the delay of the
+instruction to the cursor, bits 31:0 of the word for a WAIT and bits 15:0 otherwise, or sets the
+cursor to the timer plus Lead when an asap EVENT or ROUND is adjusted. With 49 bits, cursor minus
+timer stays exact where the 48-bit timer wraps. The split registers read as one number are the
+upper part, the lower part and the low part side by side, plus the carry times 2^16.
+
+================ =============================================================================
+assertion        what it states
+================ =============================================================================
+f_distance       the split registers read as one number equal cursor minus timer in 49 bits
+f_cursor_low     the cursor register holds bits 15:0 of the cursor
+f_timer_low      the timer register holds bits 47:0 of the timer
+f_compare_exact  while the head is valid, early is high exactly when cursor plus the 16-bit
+                 delay is less than timer plus Lead, and beyond exactly when it is more than
+                 Horizon ahead of the timer, unless cursor minus timer lies within 2^16 of its
+                 wrap at 2^48 or -2^48
+================ =============================================================================
+
+Early and beyond are the only readings of the distance in the issue decision. Beyond is the horizon
+stall, early without the asap flag is the late rule, and early with it adjusts the time of an EVENT
+or ROUND to the timer plus Lead. With f_distance and f_compare_exact the cursor follows the Time
+cursor and delay section of the Sarissa-RFS specification, max(cursor + delay, timer(c) + Lead)
+included.
+
+The invariants f_carry (the carry is never -2), f_neighbours (the two neighbours of the upper part
+are the upper part plus and minus one) and f_decoded (every instruction held by the fetch queue
+equals the decode of its own word) close the induction. The exclusion at the wrap is needed,
+because an induction without it fails there. The wrap needs about 2^48 cycles of cursor time, for
+example 2^16 WAITs of the longest delay, and the specification does not model it.
+
+``make formal-sar_rfs_core_cursor_prove`` proves the properties and invariants by k-induction of
+depth 2 with bitwuzla. ``make formal-sar_rfs_core_cursor_cover`` reaches a carry of +1 and of -1
+from the low part into the high part (c_carry_up, c_carry_down), the upper part taking either
+neighbour (c_upper_up, c_upper_down), a WAIT whose upper delay carries into the upper part in
+its issue cycle (c_wide_delay), and a short compare of a valid head while a carry is still
+pending (c_near_carry).
+
 Tasks
 =====
 
 The event tasks push to ports 0 and 1 only (PUSH_PORTS = 2), except prove_ports_all, which
 pushes to all 16. Every other size is the package size.
 
-================= ============= ================ ===== ============ ==========================
-task              pushes to     engine           depth result       checks
-================= ============= ================ ===== ============ ==========================
-sar_rfs_event     16 ports      smtbmc bitwuzla  2     proved       f_no_stray, f_flush_discards,
-prove_ports_all                                                     f_full, f_empty,
-                                                                    f_events_counted,
-                                                                    f_idle_zero, f_queued,
-                                                                    f_pointers, f_unused
-sar_rfs_event     ports 0, 1    abc bmc3         7     bounded      f_queued, f_pointers,
-bmc_order                                                           f_order, f_stage_lead,
-                                                                    f_last, f_last_shown,
-                                                                    f_unused, f_no_stray,
-                                                                    f_flush_discards
-sar_rfs_event     ports 0, 1    smtbmc bitwuzla  2     proved under f_leaves_at_time_first,
-prove_watched                                          the ordering f_leaves_as_pushed_first,
-                                                       invariants   f_first_place,
-                                                                    f_first_entry
-sar_rfs_event     ports 0, 1    smtbmc bitwuzla  2     proved, not  as bmc_order
-prove_order                                            in the list
-sar_rfs_event     ports 0, 1    smtbmc yices     24    covered      c_both_watched (5),
-cover                                                               c_flush_after_shown (5),
-                                                                    c_port_full (17)
-sar_rfs_round     full          smtbmc bitwuzla  3     proved       all of Round assembly
+=================== ============= ================ ===== ============ ==========================
+task                pushes to     engine           depth result       checks
+=================== ============= ================ ===== ============ ==========================
+sar_rfs_event       16 ports      smtbmc bitwuzla  2     proved       f_no_stray,
+prove_ports_all                                                       f_flush_discards, f_full,
+                                                                      f_empty, f_events_counted,
+                                                                      f_idle_zero, f_queued,
+                                                                      f_pointers, f_unused
+sar_rfs_event       ports 0, 1    abc bmc3         7     bounded      f_queued, f_pointers,
+bmc_order                                                             f_order, f_stage_lead,
+                                                                      f_last, f_last_shown,
+                                                                      f_unused, f_no_stray,
+                                                                      f_flush_discards
+sar_rfs_event       ports 0, 1    smtbmc bitwuzla  2     proved under f_leaves_at_time_first,
+prove_watched                                            the ordering f_leaves_as_pushed_first,
+                                                         invariants   f_first_place,
+                                                                      f_first_entry
+sar_rfs_event       ports 0, 1    smtbmc bitwuzla  2     proved, not  as bmc_order
+prove_order                                              in the list
+sar_rfs_event       ports 0, 1    smtbmc yices     24    covered      c_both_watched (5),
+cover                                                                 c_flush_after_shown (5),
+                                                                      c_port_full (17)
+sar_rfs_round       full          smtbmc bitwuzla  3     proved       all of Round assembly
 prove
-sar_rfs_round     full          smtbmc yices     20    covered      c_check_lands (6),
-cover                                                               c_data_lands (6),
-                                                                    c_closes_at_bound (12)
-sar_rfs_core      full          abc pdr                proved       all of Core
+sar_rfs_round       full          smtbmc yices     20    covered      c_check_lands (6),
+cover                                                                 c_data_lands (6),
+                                                                      c_closes_at_bound (12)
+sar_rfs_round_queue full          smtbmc bitwuzla  2     proved       all of Round queues
 prove
-sar_rfs_core      full          smtbmc yices     16    covered      c_wait_ends (5),
-cover                                                               c_timeout (6)
-================= ============= ================ ===== ============ ==========================
+sar_rfs_round_queue full          smtbmc yices     20    covered      c_full (18),
+cover                                                                 c_drop_at_take (18),
+                                                                      c_leaves_after_full (18)
+sar_rfs_core        full          abc pdr                proved       all of Core
+prove
+sar_rfs_core        full          smtbmc yices     16    covered      c_wait_ends (5),
+cover                                                                 c_timeout (6)
+sar_rfs_core_cursor full          smtbmc bitwuzla  2     proved       all of Cursor distance
+prove
+sar_rfs_core_cursor full          smtbmc yices     8     covered      c_carry_down (3),
+cover                                                                 c_upper_down (3),
+                                                                      c_near_carry (3),
+                                                                      c_carry_up (4),
+                                                                      c_upper_up (4),
+                                                                      c_wide_delay (4)
+=================== ============= ================ ===== ============ ==========================
 
 A cover step counts from reset, which is step 0. The induction depth of a proved smtbmc task is
 the number of steps in its induction. Wall-clock run times, measured with 4 to 8 other formal
@@ -254,10 +368,17 @@ sar_rfs_round prove              44 s
 sar_rfs_round cover              48 s
 sar_rfs_core prove               47 s
 sar_rfs_core cover               5 s
+sar_rfs_round_queue prove        12 s
+sar_rfs_round_queue cover        17 s
+sar_rfs_core_cursor prove        30 s
+sar_rfs_core_cursor cover        4 s
 ================================ ========
 
+The round queue and cursor distance tasks were measured one after another beside a simulator
+build and the work of others, at a load average of about 7 on the 8 cores.
+
 The ordering invariants close by k-induction of depth 2 with bitwuzla (prove_order), but only in
-703 s, beyond the time-out, so ``make formal`` runs them as the bounded task bmc_order. With
+703 s, beyond the time-out, so ``make formal-rfs`` runs them as the bounded task bmc_order. With
 prove_order run by hand, prove_watched holds without conditions. Yices, boolector and abc pdr did
 not close prove_order within 10 minutes. The same invariants run in the simulator as a_horizon,
 a_strictly_increasing and a_pointers of sar_rfs_event_chk.
@@ -266,11 +387,14 @@ Checkers in the simulator
 =========================
 
 Every proof property has a concurrent assertion. The ones that the bound checkers of rtl/rfs/bind
-do not hold are in the checker modules sar_rfs_event_props, sar_rfs_round_props and
-sar_rfs_core_props, which ``formal/rfs/sar_rfs_props_bind.sv`` binds to their units.
-``formal/rfs/props.f`` lists them for any testbench that holds sar_rfs. The event and round
-checkers keep every pushed event and every pending deadline, not only watched ones, and compare
-every closed round with every result received.
+do not hold are in the checker modules sar_rfs_event_props, sar_rfs_round_props,
+sar_rfs_round_queue_props, sar_rfs_core_props and sar_rfs_core_cursor_props, which
+``formal/rfs/sar_rfs_props_bind.sv`` binds to their units. ``formal/rfs/props.f`` lists them for
+any testbench that holds sar_rfs. The event and round checkers keep every pushed event and every
+pending deadline, not only watched ones, and compare every closed round with every result
+received. The queue checker keeps every held round with its index and compares the oldest with
+the master in every cycle in which tvalid is high. ``make formal-sva-rfs`` runs the checkers on
+the top-level list.
 
 ========================== ===================================================================
 proof property             concurrent assertion
@@ -301,13 +425,19 @@ f_one_effect               a_one_effect in sar_rfs_core_chk
 f_effect_issued            a_effect_issued in sar_rfs_core_props
 f_issue_running            a_issue_running in sar_rfs_core_chk
 f_stopped_quiet            a_stopped_quiet in sar_rfs_core_props
+f_drop_full                a_queue_drop in sar_rfs_round_queue_props
+f_valid_held               a_queue_valid in sar_rfs_round_queue_props
+f_watched_head             a_queue_beat in sar_rfs_round_queue_props
+f_distance                 a_distance_exact in sar_rfs_core_cursor_props
+f_cursor_low, f_timer_low  a_cursor_low in sar_rfs_core_cursor_props
+f_compare_exact            a_compare_exact in sar_rfs_core_cursor_props
 ========================== ===================================================================
 
 What the proofs leave out
 =========================
 
 * The ordering invariants of the event queues (f_order, f_stage_lead, f_last, f_last_shown)
-  are proved only by prove_order, which takes 703 s and is left out of ``make formal``. There
+  are proved only by prove_order, which takes 703 s and is left out of ``make formal-rfs``. There
   they are bounded to depth 7, and the timing and order of the events that leave are proved
   under them. The accounting of the ports (no event lost, duplicated or invented, full, empty,
   the flush) is proved without them at all 16 ports.
@@ -316,10 +446,14 @@ What the proofs leave out
 * The round proof does not check the parity of a round from data, only that the data mask and
   bits it reads hold the watched result. The parity and the turn of the Z-type round are checked
   by the simulator against the model.
-* The round queues, the masters and the sent and overrun flags are outside the round
-  properties.
+* The round queue proof takes the round, the final flag and the index that a close writes from
+  the unit. Their bits are proved by the round proof only for the watched qubit. The sent flag
+  of the frame (counted) and the uncounted flag are outside both proofs.
 * The core proof treats the event queues, the pending lists, the condition and the frame as
-  free, so it proves the wait bound and the issue rules for any behaviour of those units, but
-  does not check time, cursor, stall or late rules.
+  free, so it proves the wait bound and the issue rules for any behaviour of those units. The
+  cursor distance proof checks the distance, the cursor, the timer and the two time compares of
+  the head, but not the stall and late rules that combine the compares with full, room and the
+  EVENT flag of each port. The compares are exact only while cursor minus timer lies more than
+  2^16 away from its wrap at 2^48.
 * The harnesses read internal signals of the units for the invariants and the round closes. A
   renamed signal breaks the build of the proof, not its meaning.

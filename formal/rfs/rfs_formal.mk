@@ -6,5 +6,9 @@ FORMAL_PROOFS_RFS := \
   formal/rfs/sar_rfs_event.sby:cover \
   formal/rfs/sar_rfs_round.sby:prove \
   formal/rfs/sar_rfs_round.sby:cover \
+  formal/rfs/sar_rfs_round_queue.sby:prove \
+  formal/rfs/sar_rfs_round_queue.sby:cover \
   formal/rfs/sar_rfs_core.sby:prove \
-  formal/rfs/sar_rfs_core.sby:cover
+  formal/rfs/sar_rfs_core.sby:cover \
+  formal/rfs/sar_rfs_core_cursor.sby:prove \
+  formal/rfs/sar_rfs_core_cursor.sby:cover

@@ -53,3 +53,35 @@ bind sar_rfs_core sar_rfs_core_props u_core_props (
     .cond_consume(cond.consume),
     .frame_clear(frame.clear_core)
 );
+
+bind sar_rfs_round sar_rfs_round_queue_props u_round_queue_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(pending.start),
+    .close(close),
+    .head_final({g_type[1].head_final, g_type[0].head_final}),
+    .round({g_type[1].round, g_type[0].round}),
+    .overrun(sent.overrun),
+    .tvalid({m_syn_z_tvalid, m_syn_x_tvalid}),
+    .tready({m_syn_z_tready, m_syn_x_tready}),
+    .tdata({m_syn_z_tdata, m_syn_x_tdata})
+);
+
+bind sar_rfs_core sar_rfs_core_cursor_props u_core_cursor_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state(state_q),
+    .start(start),
+    .issue(issue),
+    .adjusted(issue && timed && adjust),
+    .head_valid(head_valid),
+    .word(head.word),
+    .early(early),
+    .beyond(beyond),
+    .timer(timer_q),
+    .cursor(cursor_q),
+    .distance_low(distance_low_q),
+    .distance_carry(distance_carry_q),
+    .upper(upper_q),
+    .lower(lower_q)
+);

@@ -291,11 +291,10 @@ weakness found by reasoning.
 
 - The gate-level test of the sequencer runs six cases of the top-level list, one seed each, with
   no reset in mid-run.
-- The ordering invariants of the event-queue proof close only in about 700 s, so `make formal`
+- The ordering invariants of the event-queue proof close only in about 700 s, so `make formal-rfs`
   checks them to depth 7, and the proof of the watched event rests on them. The watched event is
   proved on ports 0 and 1; all 16 ports are covered by the accounting proof. The parity and turn of
-  a round from data, the round queues and the core's time, cursor, stall and late rules are
-  checked in simulation only.
+  a round from data and the core's stall and late rules are checked in simulation only.
 - Counter saturation needs 2^32 - 1 increments and the wait counter's stop at its largest value
   needs a wait of about 2^32 cycles, so neither is reached in simulation. These two lines and the
   package's elaboration-time functions are the uncovered lines of the coverage figure.
