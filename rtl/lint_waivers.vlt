@@ -37,3 +37,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rfs/sar_rfs_pkg.sv"
 // the sequencer ignores APB protection and the decoders' tlast, as the interface states
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rfs/sar_rfs.sv" -match "*'pprot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rfs/sar_rfs.sv" -match "*'s_rec_?_tlast'*"
+
+// decoder constants, code functions and register map, each unit uses a part of them
+lint_off -rule UNUSEDPARAM -file "*rtl/bpd/sar_bpd_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bpd/sar_bpd_pkg.sv"
+
+// the decoder ignores APB protection, as the interface states
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bpd/sar_bpd.sv" -match "*'pprot'*"
+
+// the slot that travels with the messages is read by the bound checker only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bpd/sar_bpd_c2v_if.sv" -match "*'slot'*"
+
+// the window's ring entry matters to ingest only, and the end carries the whole descriptor
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bpd/sar_bpd_end_if.sv" -match "*'window'*"

@@ -25,7 +25,7 @@ module sar_bpd
     output logic                    irq
 );
 
-  sar_bpd_slot_if slot ();
+  sar_bpd_slot_if issue ();
   sar_bpd_c2v_if c2v ();
   sar_bpd_v2c_if v2c ();
   sar_bpd_pass_if pass ();
@@ -53,7 +53,7 @@ module sar_bpd
       .clk       (clk),
       .rst_n     (rst_n),
       .win       (win),
-      .slot      (slot),
+      .slot      (issue),
       .pass      (pass),
       .window_end(window_end),
       .cfg       (cfg),
@@ -65,7 +65,7 @@ module sar_bpd
   ) u_check (
       .clk  (clk),
       .rst_n(rst_n),
-      .slot (slot),
+      .slot (issue),
       .c2v  (c2v),
       .v2c  (v2c),
       .pass (pass),
@@ -76,7 +76,7 @@ module sar_bpd
   sar_bpd_var u_var (
       .clk  (clk),
       .rst_n(rst_n),
-      .slot (slot),
+      .slot (issue),
       .c2v  (c2v),
       .v2c  (v2c),
       .dec  (dec),

@@ -168,7 +168,7 @@ package sar_bpd_pkg;
     int col;
     row = ((i % int'(TorusRows)) + int'(TorusRows)) % int'(TorusRows);
     col = ((j % int'(TorusCols)) + int'(TorusCols)) % int'(TorusCols);
-    return int unsigned'(row * int'(TorusCols) + col);
+    return unsigned'(row * int'(TorusCols) + col);
   endfunction
 
   function automatic int edge_row_offset(int unsigned check_type, int unsigned edge_index);
