@@ -1,1 +1,2 @@
+rtl/bpd/sar_bpd_var_lane.sv
 rtl/bpd/sar_bpd_var.sv
