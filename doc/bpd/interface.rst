@@ -60,7 +60,7 @@ bits      field
 ========= ================================================================================
 
 The slave can take a beat in every cycle, back to back. s_axis_tready is low only while rst_n is
-low, while the ring holds 36 rounds, or while 4 declared windows wait to start.
+low, while the ring holds 36 rounds, or while 4 or more declared windows wait to start.
 
 Record
 ======
@@ -140,7 +140,7 @@ ignore writes. Register fields not listed read zero and ignore writes.
 STATUS fields: [0] RESYNC (ingest drops beats), [1] RUN (a run is open), [2] BUSY (a window has
 started and not ended), [3] RECORD (a record waits for the master), [4] PENDING (a decoding
 parameter was written since the last start), [13:8] ROUNDS (rounds held in the ring, 0 to 36),
-[18:16] QUEUED (declared windows waiting to start, 0 to 4).
+[18:16] QUEUED (declared windows waiting to start, 0 to 5).
 
 Decoding parameters
 -------------------
@@ -150,7 +150,7 @@ registers. A read returns the value last written. A window takes all of them at 
 write completed in the start cycle waits for the next start. A write that stores a value below
 a field's minimum (BUDGET below 16, T0, T or LEGS of 0) stores the minimum. The value is checked
 after the byte strobes are applied, and a write whose strobes select none of the register's bytes
-changes nothing.
+changes nothing and does not set STATUS.PENDING.
 
 Counters and histograms
 -----------------------

@@ -172,7 +172,7 @@ Sequence errors
 ---------------
 
 Ingest expects round index 0 at the start of a run and the previous index plus one after it,
-modulo 2^32. Any other index in an open run is a sequence error. It is counted, and the run is
+modulo 2^32, so index 0 directly after index 0xFFFFFFFF continues the run. Any other index in an open run is a sequence error. It is counted, and the run is
 closed. Let L be the last round accepted in the run. The windows of the run whose last round has
 been accepted finish normally. The rounds that none of them commits, from 12N + 12 to L where N is
 the last such window (from 0 to L when there is none), are reported in one closing record: failed
@@ -206,9 +206,11 @@ Ring and window queue
 Ingest keeps the rounds it stores in a ring of 36 rounds. Beats that are dropped are not stored. The
 beat that completes a window (round 12k + 23, or the round with the final-round flag) declares it
 in cycle a + 1, and a sequence error that closes a run declares its closing record in cycle a + 1.
-A declared window waits in a queue of 4 until it starts. s_axis_tready is low in cycle c exactly
-when rst_n is low, the ring holds 36 rounds, or the queue holds 4 declared windows that have not
-started. A window of C committed rounds frees C rounds in cycle e + 2, a final window frees its R
+A declared window waits in a queue until it starts. s_axis_tready is low in cycle c exactly
+when rst_n is low, the ring holds 36 rounds, or the queue holds 4 or more declared windows that
+have not started. The queue holds 5, because a beat with index 0 and the final-round flag that
+breaks a run declares a closing record and a final window of one round in the same cycle, the
+closing record first. A window of C committed rounds frees C rounds in cycle e + 2, a final window frees its R
 rounds, and a closing record frees the rounds it reports. A window starting in cycle s leaves the
 queue in cycle s + 1.
 
