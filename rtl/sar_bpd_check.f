@@ -1,1 +1,2 @@
+rtl/bpd/sar_bpd_check_node.sv
 rtl/bpd/sar_bpd_check.sv
