@@ -137,10 +137,10 @@ offset   name             access reset        fields
 Every other offset up to 0xFFF is unmapped. In word 4 of a mask, bits [31:16] read zero and
 ignore writes. Register fields not listed read zero and ignore writes.
 
-STATUS fields: [0] RESYNC (ingest drops beats), [1] RUN (a run is open), [2] BUSY (a window has
-started and not ended), [3] RECORD (a record waits for the master), [4] PENDING (a decoding
-parameter was written since the last start), [13:8] ROUNDS (rounds held in the ring, 0 to 36),
-[18:16] QUEUED (declared windows waiting to start, 0 to 5).
+STATUS fields: [0] RESYNC (ingest drops beats), [1] RUN (a run is open), [2] BUSY (from the cycle
+after a window's start to its end cycle, never for a closing record), [3] RECORD (a record waits for
+the master), [4] PENDING (a decoding parameter was written since the last start), [13:8] ROUNDS
+(rounds held in the ring, 0 to 36), [18:16] QUEUED (declared windows waiting to start, 0 to 5).
 
 Decoding parameters
 -------------------
