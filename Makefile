@@ -11,8 +11,18 @@ include dv/rfs/system/rfs_system.mk
 
 # shipped builds: top, file list stem (rtl/STEM.f, rtl/STEM_syn.f), parameters and the units
 # that synthesis keeps in place for the layout and the proofs
-BUILDS ?= sar_ufd sar_rfs
+BUILDS ?= sar_ufd sar_rfs sar_bpd_x sar_bpd_z
 sar_ufd.units := sar_ingest sar_seq sar_graph sar_grow sar_uf sar_peel sar_commit sar_csr
+
+# the belief-propagation decoder is built for each check type
+sar_bpd_x.top := sar_bpd
+sar_bpd_x.list := rtl/sar_bpd
+sar_bpd_x.params := CheckType=0
+sar_bpd_x.sdc := syn/sar_bpd.sdc
+sar_bpd_z.top := sar_bpd
+sar_bpd_z.list := rtl/sar_bpd
+sar_bpd_z.params := CheckType=1
+sar_bpd_z.sdc := syn/sar_bpd.sdc
 
 build_top = $(or $($(1).top),$(1))
 build_list = $(or $($(1).list),rtl/$(1))

@@ -41,6 +41,15 @@ BLOCKS = {
             'sar_rfs_disc', 'sar_rfs_result', 'sar_rfs_round', 'sar_rfs_frame', 'sar_rfs_core',
             'sar_rfs_event', 'sar_rfs_csr')},
     },
+    'sar_bpd': {
+        'table': os.path.join(HERE, 'bpd_table.tsv'),
+        'seed': 'sarissa-bpd mutants',
+        'prefix': 'b',
+        'folder': 'rtl/bpd/',
+        'tests': {unit: 'bpd-mutant-test' for unit in (
+            'sar_bpd_ingest', 'sar_bpd_seq', 'sar_bpd_check', 'sar_bpd_var', 'sar_bpd_commit',
+            'sar_bpd_csr')},
+    },
 }
 
 HEADER = """\
