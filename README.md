@@ -253,6 +253,29 @@ minutes), `make equiv-sar_rfs` proves the synthesized and routed netlists equal 
 `make gate-sim-sar_rfs` and `make gate-test-sar_rfs` simulate the synthesized netlist, or the routed
 one with `RFS_GATE_NETLIST=routed`.
 
+## Release 1.0
+
+The sequencer's release netlist is its flat netlist. It is laid out whole, proved flat against the
+RTL, and simulated at gate level, synthesized and routed. The release checks below ran on the RTL
+of commit 3aec412, which every later commit keeps unchanged, and the layout and proofs were run
+again for this release at commit 9335635 with the same results as before.
+
+| check | netlist | result | make target |
+|---|---|---|---|
+| synthesis timing, slow corner | flat | no failing endpoint | `synth-sar_rfs` |
+| layout: routing, DRC, setup and hold at both corners | flat | met | `pnr-sar_rfs` |
+| equivalence to the RTL | synthesized, routed | proved, proved | `equiv-sar_rfs` |
+| from unknown values, control outputs known after reset, a program of 4 events | synthesized, routed | passes, passes | `gate-sim-sar_rfs` |
+| top-level cases against the model | synthesized, routed | 6 of 6, 6 of 6 | `gate-test-sar_rfs` |
+| lint, elaboration, lattice bench, model self-test, top-level and system tests, coverage | RTL | pass | `lint`, `elab`, `test`, `rfs-coverage` |
+| formal proofs, with the round queues and the cursor distance | RTL | proved, covered, or bounded to the depth stated | `formal-rfs` |
+| mutants | RTL | 27 killed, 3 proved equal | `mutants-rfs`, `mutants-proofs-rfs` |
+
+The round queues and the cursor distance are proved by k-induction. Every round that is closed and
+not dropped leaves its master once, in order, with its index, its final flag and its bits, and the
+split registers of the cursor distance equal the cursor minus the timer in every state. Both proofs
+also run as concurrent assertions on the top-level list (`formal-sva-rfs`).
+
 ## Measured results
 
 | figure | measured | target | make target |
@@ -302,6 +325,7 @@ weakness found by reasoning.
   rounds sent, and the frame is then not current until the next clear, as the specification
   states. A decoder must be idle when software clears the frame.
 - The counts of the frame and the cursor distance wrap after 2^32 rounds and 2^48 cycles, which
-  the specification does not model.
+  the specification does not model. The proof that the short compares of the cursor distance are
+  exact leaves out the states within 2^16 cycles of that wrap.
 - The system test uses a phenomenological error model without hook errors, and its final data
   round has no measurement error. In the other basis the run is ended by a final check round.
