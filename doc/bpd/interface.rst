@@ -170,9 +170,9 @@ CNT_SEQ_ERR      a sequence error (a beat is taken that breaks a run, or a beat 
 CNT_BEATS        a beat is taken
 ================ =====================================================================
 
-When a converged record is taken, bin min((n + 1) >> ITER_SHIFT, 15) of HIST_ITER increments,
+The shifts are those of CTRL in the update cycle. When a converged record is taken, bin min((n + 1) >> ITER_SHIFT, 15) of HIST_ITER increments,
 where n is the global iteration that converged (T0 + (leg - 1)T + iteration for leg >= 1). When a
-window record (not a closing record) is taken, bin min(latency >> LAT_SHIFT, 15) of HIST_LAT
+window record (not a closing record, failed or not) is taken, bin min(latency >> LAT_SHIFT, 15) of HIST_LAT
 increments, LAT_LAST takes the latency and LAT_MAX the larger of itself and the latency. The
 latency is counted modulo 2^32.
 
@@ -182,7 +182,7 @@ the end of cycle w. An update at the end of cycle w is lost.
 Interrupt
 ---------
 
-An IRQ_STATUS bit is set by the events of the counters, in the same cycle: RECORD by any record
+An IRQ_STATUS bit is set by the events of the counters, at the end of cycle x + 1 like them: RECORD by any record
 taken, FAILED by a failed window record taken, BUDGET by a record with cause budget taken, SEQ by a
 sequence error. Writing 1 to a bit clears it; a set and a clear at the end of the same cycle leave
 it set. irq is high in every cycle in which IRQ_STATUS and IRQ_ENABLE share a set bit.

@@ -182,7 +182,7 @@ A beat with round index 0 always starts a new run, and when it breaks an open ru
 closed first. Any other breaking beat is dropped, and ingest resyncs. A resyncing ingest accepts
 and drops beats until a beat with the final-round flag has passed (it is dropped too), or until a
 beat with round index 0, which starts a run even when it carries the final-round flag. The
-final-round flag of the breaking beat does not end the resync it starts. Between runs (after the
+final-round flag of the breaking beat does not end the resync it starts, between runs as well. Between runs (after the
 round with the final-round flag), a beat with index 0 starts a run and any other beat is a sequence
 error that is dropped and starts a resync. No closing record is sent then, because no run is open.
 
@@ -224,7 +224,9 @@ A declared window, or a closing record, starts in the first cycle s in which all
 * s >= e' + 8, where e' is the end cycle of the previous window of any run;
 * s >= h' + 1, where h' is the cycle in which the previous record was taken.
 
-At start the window takes every decoding parameter from its shadow register (priors, alpha,
+A closing record is a window in each of these rules: it takes a place in the queue, it is the
+previous window of the next one, and it frees its rounds in cycle e + 2. At start the window takes
+every decoding parameter from its shadow register (priors, alpha,
 STRENGTH0, the strength table, T0, T, LEGS, BUDGET and the observable masks). A write completed in
 cycle s is not taken, it waits for the next start.
 
