@@ -6,6 +6,8 @@ include formal/formal.mk
 include dv/rfs/model/rfs_model.mk
 include dv/rfs/harness/rfs.mk
 include dv/rfs/system/rfs_system.mk
+include dv/bpd/model/bpd_model.mk
+include dv/bpd/system/bpd_system.mk
 
 .DEFAULT_GOAL := all
 
@@ -29,7 +31,8 @@ build_list = $(or $($(1).list),rtl/$(1))
 build_sdc = $(or $($(1).sdc),syn/$(call build_top,$(1)).sdc)
 
 UNIT_BENCHES := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
-TOP_TESTS ?= model-check top-test rfs-model-check rfs-top-test rfs-system-test
+TOP_TESTS ?= model-check top-test rfs-model-check rfs-top-test rfs-system-test \
+  bpd-model-check bpd-system-test
 
 .PHONY: all ci lint test elab synth coverage model-check no-unit-benches
 

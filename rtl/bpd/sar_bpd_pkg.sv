@@ -166,9 +166,11 @@ package sar_bpd_pkg;
   function automatic int unsigned position(int i, int j);
     int row;
     int col;
+    int unsigned index;
     row = ((i % int'(TorusRows)) + int'(TorusRows)) % int'(TorusRows);
     col = ((j % int'(TorusCols)) + int'(TorusCols)) % int'(TorusCols);
-    return unsigned'(row * int'(TorusCols) + col);
+    index = row * int'(TorusCols) + col;
+    return index;
   endfunction
 
   function automatic int edge_row_offset(int unsigned check_type, int unsigned edge_index);

@@ -4,7 +4,9 @@
 #include <bitset>
 #include <cstdint>
 #include <deque>
+#include <memory>
 #include <optional>
+#include <string>
 #include <vector>
 
 namespace bpd {
@@ -43,6 +45,34 @@ struct Params {
 // code of the specification's Code section
 int qubit_of_check(int check_type, int edge, int check);  // position of the qubit on edge 0..5
 int data_qubit(int check_type, int edge, int check);      // data qubit index 0..143
+int check_of_qubit(int check_type, int edge, int qubit);  // check holding a qubit position on edge
+
+// arithmetic of the belief propagation
+int sat6(int value);
+int sat10(int value);
+int check_magnitude(int alpha, int smallest);  // (alpha m + 4) >> 3, at most 31
+int effective_prior(int prior, int marginal, int strength);
+int strength_index(int position, int cls, int round, int leg);
+int leg_of(const Params& params, int global_iteration, int* iteration);
+
+// numbering of a window's graph: E(q, t) is variable 144t + q, M(c, t) is 144R + 72t + c, and
+// edge e of D(c, t) is slot 8 (72t + c) + e
+inline int data_variable(int qubit, int round) { return kDataQubits * round + qubit; }
+inline int meas_variable(int check, int round, int rounds) {
+  return kDataQubits * rounds + kPositions * round + check;
+}
+inline int edge_slot(int check, int round, int edge) {
+  return 8 * (kPositions * round + check) + edge;
+}
+
+// values of the first iterations of a decode, for the self-test
+struct DecodeProbe {
+  int iterations = 2;
+  std::vector<std::vector<int>> marginal;  // [iteration][variable]
+  std::vector<std::vector<int>> to_check;  // [iteration][slot], 0 where no edge
+  std::vector<std::vector<int>> to_var;    // [iteration][slot]
+  std::vector<std::vector<int>> prior;     // [iteration][variable], effective prior
+};
 
 // belief propagation on one window (specification, Belief propagation)
 struct Decoded {
@@ -56,6 +86,9 @@ struct Decoded {
 };
 Decoded decode(int check_type, const std::vector<Row>& detectors, bool final_window,
                const Params& params);
+// the same, stopping after iteration_limit (the last iteration whose decision the budget allows)
+Decoded decode(int check_type, const std::vector<Row>& detectors, bool final_window,
+               const Params& params, int iteration_limit, DecodeProbe* probe = nullptr);
 
 // one record, unpacked
 struct Record {
@@ -80,6 +113,20 @@ struct Expected {
   int global_iteration = -1;  // for the iteration histogram, -1 when not converged
   bool closing = false;
   uint64_t beat_cycle = 0;    // cycle of the beat that completed the window
+
+  // how the model reached it; the decisions of the converging iteration, or of the last one run
+  // when the window failed, and none for a closing record
+  bool projected = false;  // start not yet certain, a later transfer can still move it
+  uint64_t start_cycle = 0;
+  uint64_t end_cycle = 0;
+  uint64_t run = 0;       // run number since the model was built
+  int window = 0;         // k
+  int window_rounds = 0;  // R
+  Row carry_in;
+  std::vector<Row> detectors;        // detection bits of window rounds 0 to R - 1, carry applied
+  std::vector<Mask> data_decisions;  // E(q, t)
+  std::vector<Row> meas_decisions;   // M(c, t), row R - 1 zero in a final window
+  Params params;
 };
 
 // the whole block at transaction level, with the timing rules of the specification; the
@@ -104,6 +151,17 @@ class Model {
   const Params& shadow() const;
   int ring_rounds(uint64_t cycle) const;
   int queued(uint64_t cycle) const;
+
+  bool irq(uint64_t cycle) const;
+  bool apb_write_error(uint32_t addr) const;
+  // STATUS bits that apb_read gives exactly in cycle: ROUNDS, QUEUED and RECORD always; RESYNC,
+  // RUN, BUSY and PENDING only from four cycles after the event that last moved them
+  uint32_t status_exact_mask(uint64_t cycle) const;
+  // windows and closing records declared whose record has not been taken
+  int backlog() const;
+  // the first report that the model could not accept (a beat while tready is low, a record taken
+  // before it is valid or when none is due), empty while there is none
+  const std::string& fault() const;
 
  private:
   struct State;
