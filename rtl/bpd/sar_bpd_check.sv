@@ -31,6 +31,17 @@ module sar_bpd_check
 
   localparam int unsigned RowWidth = $bits(row_t);
 
+  // store slices and the pass gap of windows under MinPassRounds rounds
+  localparam int unsigned Slices = 3;
+  localparam int unsigned SlicePositions = Positions / Slices;
+  localparam int unsigned SliceWidth = RowWidth / Slices;
+  localparam int unsigned GapWidth = 4;
+
+  // node groups with their own copies of the update controls
+  localparam int unsigned Groups = 8;
+  localparam int unsigned GroupNodes = Positions / Groups;
+  localparam logic [RoundWidth-1:0] ShortTop = RoundWidth'(MinPassRounds - 1);
+
   function automatic msg_t message(state_t state, logic [EdgeWidth-1:0] edge_index);
     logic [MagWidth-1:0] magnitude;
     msg_t value;
@@ -47,14 +58,10 @@ module sar_bpd_check
     return scaled[AlphaWidth+MagWidth-1] ? MagWidth'(MsgMax) : scaled[MagWidth+2:3];
   endfunction
 
-  sar_ram_if #(
-      .WIDTH(RowWidth),
-      .DEPTH(WindowRounds)
-  ) store ();
-
   // slot pipeline
   slot_t delay_q[Stages];
   slot_t message_slot;
+  slot_t ahead_slot;
   slot_t request_slot;
   slot_t arrive_slot;
   slot_t finish_slot;
@@ -73,35 +80,97 @@ module sar_bpd_check
   end
 
   assign message_slot = delay_q[0];
+  assign ahead_slot   = delay_q[LatV2c-3];
   assign request_slot = delay_q[LatV2c-2];
   assign arrive_slot  = delay_q[LatV2c-1];
   assign finish_slot  = delay_q[LatRowDone-1];
 
   // check store
-  logic read_req;
   logic write_req;
-  logic [RoundWidth-1:0] read_round;
+  logic write_next;
+  logic pass_next;
+  logic read_next;
+  logic [RoundWidth-1:0] read_round_next;
+  logic [GapWidth-1:0] gap_next;
+  logic [GapWidth-1:0] gap_q;
   row_t write_row;
   row_t read_row;
 
-  assign read_req = slot.slot.valid && !slot.slot.zero &&
-      (slot.slot.cls == ClassLeft || (slot.slot.cls == ClassRight && !slot.slot.top));
-  assign read_round = slot.slot.round + RoundWidth'(slot.slot.cls == ClassRight);
-  assign write_req = finish_slot.valid && finish_slot.cls == ClassMeas;
+  // Each slice has its own copy of the port registers, so that each copy drives the macros of
+  // one slice only. The copies are equal and must stay apart in synthesis. The macros stay
+  // disabled while rst_n is low, because the registers hold their power-up values until the
+  // first edge of the reset.
+  (* dont_touch = "true" *) logic [Slices-1:0] store_req_q;
+  (* dont_touch = "true" *) logic [Slices-1:0] store_we_q;
+  (* dont_touch = "true" *) logic [RoundWidth-1:0] store_addr_q[Slices];
 
-  assign store.req = read_req || write_req;
-  assign store.we = write_req;
-  assign store.addr = write_req ? finish_slot.round : read_round;
-  assign store.wdata = write_row;
-  assign read_row = store.rdata;
+  assign write_req  = finish_slot.valid && finish_slot.cls == ClassMeas;
+  assign write_next = arrive_slot.valid && arrive_slot.cls == ClassMeas;
 
-  sar_ram_sp #(
-      .WIDTH(RowWidth),
-      .DEPTH(WindowRounds)
-  ) u_store (
-      .clk (clk),
-      .port(store.mem)
-  );
+  // The port is set up one cycle ahead. Slots come in a fixed order, so the slot of this cycle
+  // names the read of the next one: a left slot and a measurement slot below the top are
+  // followed by reads of row t + 1, and the next pass reads row 0 P - 3R cycles after the last
+  // slot. A read set up for a slot that is not issued, because the window ended, is harmless.
+  always_comb begin
+    gap_next = '0;
+    if (slot.slot.round < ShortTop) begin
+      gap_next = GapWidth'(ShortTop - slot.slot.round) * GapWidth'(3);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else if (slot.slot.valid && slot.slot.pass_last) begin
+      gap_q <= gap_next;
+    end else if (gap_q != '0) begin
+      gap_q <= gap_q - 1'b1;
+    end
+  end
+
+  assign pass_next = (slot.slot.valid && slot.slot.pass_last && slot.slot.round >= ShortTop) ||
+      gap_q == GapWidth'(1);
+  assign read_next = pass_next || (slot.slot.valid && !slot.slot.zero && !slot.slot.top &&
+                                   slot.slot.cls != ClassRight);
+  assign read_round_next = pass_next ? '0 : slot.slot.round + 1'b1;
+
+  // the write of a completed row goes first
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_req_q <= '0;
+      store_we_q  <= '0;
+    end else begin
+      store_req_q <= {Slices{read_next || write_next}};
+      store_we_q  <= {Slices{write_next}};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < Slices; s++) begin
+      store_addr_q[s] <= write_next ? arrive_slot.round : read_round_next;
+    end
+  end
+
+  for (genvar s = 0; s < Slices; s++) begin : g_slice
+    sar_ram_if #(
+        .WIDTH(SliceWidth),
+        .DEPTH(WindowRounds)
+    ) port ();
+
+    assign port.req = store_req_q[s] && rst_n;
+    assign port.we = store_we_q[s];
+    assign port.addr = store_addr_q[s];
+    assign port.wdata = write_row[s*SlicePositions+:SlicePositions];
+    assign read_row[s*SlicePositions+:SlicePositions] = port.rdata;
+
+    sar_ram_sp #(
+        .WIDTH(SliceWidth),
+        .DEPTH(WindowRounds)
+    ) u_store (
+        .clk (clk),
+        .port(port.mem)
+    );
+  end
 
   // The left slot's row also serves the right slot and edge 7 of the measurement slot, because
   // the store is busy with the next row and the write in their cycles.
@@ -164,13 +233,27 @@ module sar_bpd_check
   end
 
   assign c2v.slot = delay_q[LatC2v-1];
-  assign c2v.msg = msg_q;
+  assign c2v.msg  = msg_q;
 
-  // detection bits of the row that the next cycle opens
-  assign det.req = request_slot.valid &&
-      ((request_slot.cls == ClassLeft && request_slot.round == '0) ||
-       (request_slot.cls == ClassMeas && !request_slot.top));
-  assign det.round = (request_slot.cls == ClassMeas) ? request_slot.round + 1'b1 : '0;
+  // Detection bits of the row that the next cycle opens. The request is decoded a cycle ahead, so
+  // that ingest reads its ring from registers.
+  logic det_req_q;
+  logic [RoundWidth-1:0] det_round_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      det_req_q   <= 1'b0;
+      det_round_q <= '0;
+    end else begin
+      det_req_q <= ahead_slot.valid &&
+          ((ahead_slot.cls == ClassLeft && ahead_slot.round == '0) ||
+           (ahead_slot.cls == ClassMeas && !ahead_slot.top));
+      det_round_q <= (ahead_slot.cls == ClassMeas) ? ahead_slot.round + 1'b1 : '0;
+    end
+  end
+
+  assign det.req   = det_req_q;
+  assign det.round = det_round_q;
 
   // incoming variable-to-check messages
   logic [MagWidth-1:0] in_magnitude[Lanes][SideEdges];
@@ -186,13 +269,16 @@ module sar_bpd_check
     end
   end
 
-  // accumulator rows of even and odd rounds
-  logic [Banks-1:0] bank_left;
-  logic [Banks-1:0] bank_right;
-  logic [Banks-1:0] bank_own;
-  logic [Banks-1:0] bank_below;
-  logic [Banks-1:0] bank_open;
-  logic [Banks-1:0] bank_update;
+  // Accumulator rows of even and odd rounds. The update controls of each bank are kept once for
+  // each group of nodes, so that each copy drives the ports of one group. The copies are equal and
+  // must stay apart in synthesis.
+  (* dont_touch = "true" *) logic [Groups-1:0] bank_left_q[Banks];
+  (* dont_touch = "true" *) logic [Groups-1:0] bank_right_q[Banks];
+  (* dont_touch = "true" *) logic [Groups-1:0] bank_own_q[Banks];
+  (* dont_touch = "true" *) logic [Groups-1:0] bank_below_q[Banks];
+  (* dont_touch = "true" *) logic [Groups-1:0] bank_meas_q[Banks];
+  (* dont_touch = "true" *) logic [Groups-1:0] bank_open_q[Banks];
+  logic [Groups-1:0] bank_update[Banks];
   logic [Positions-1:0] detection_bits;
   state_t bank_state[Banks][Positions];
   logic [Positions-1:0] bank_parity[Banks];
@@ -201,35 +287,64 @@ module sar_bpd_check
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic own_round;
-    logic [SideEdges-1:0] present;
-    logic [SideEdges-1:0][EdgeWidth-1:0] edge_index;
+    logic left;
+    logic right;
+    logic own;
+    logic below;
+    logic [SideEdges-1:0] present[Groups];
+    logic [SideEdges-1:0][EdgeWidth-1:0] edge_index[Groups];
 
-    assign own_round = arrive_slot.round[0] == 1'(b);
-    assign bank_left[b] = arrive_slot.valid && arrive_slot.cls == ClassLeft && own_round;
-    assign bank_right[b] = arrive_slot.valid && arrive_slot.cls == ClassRight && own_round;
-    assign bank_own[b] = arrive_slot.valid && arrive_slot.cls == ClassMeas && own_round &&
-        !(arrive_slot.final_window && arrive_slot.top);
-    assign bank_below[b] = arrive_slot.valid && arrive_slot.cls == ClassMeas && !own_round &&
-        !arrive_slot.top;
-    assign bank_open[b] = (bank_left[b] && arrive_slot.round == '0) || bank_below[b];
-    assign bank_update[b] = bank_left[b] || bank_right[b] || bank_own[b] || bank_below[b];
+    // The update of each bank is decoded from the slot one cycle before its messages arrive. A
+    // measurement slot that updates no row leaves the own and below flags clear, and the ports
+    // pick their edge by the own flag alone.
+    assign own_round = request_slot.round[0] == 1'(b);
+    assign left = request_slot.valid && request_slot.cls == ClassLeft && own_round;
+    assign right = request_slot.valid && request_slot.cls == ClassRight && own_round;
+    assign own = request_slot.valid && request_slot.cls == ClassMeas && own_round &&
+        !(request_slot.final_window && request_slot.top);
+    assign below = request_slot.valid && request_slot.cls == ClassMeas && !own_round &&
+        !request_slot.top;
 
-    always_comb begin
-      present = (bank_left[b] || bank_right[b]) ? '1 : SideEdges'(1);
-      for (int k = 0; k < SideEdges; k++) begin
-        if (bank_left[b]) begin
-          edge_index[k] = EdgeWidth'(k);
-        end else if (bank_right[b]) begin
-          edge_index[k] = EdgeWidth'(SideEdges + k);
-        end else if (own_round) begin
-          edge_index[k] = EdgeWidth'(EdgeMeasOwn);
-        end else begin
-          edge_index[k] = EdgeWidth'(EdgeMeasBelow);
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        bank_left_q[b]  <= '0;
+        bank_right_q[b] <= '0;
+        bank_own_q[b]   <= '0;
+        bank_below_q[b] <= '0;
+        bank_meas_q[b]  <= '0;
+        bank_open_q[b]  <= '0;
+      end else begin
+        bank_left_q[b]  <= {Groups{left}};
+        bank_right_q[b] <= {Groups{right}};
+        bank_own_q[b]   <= {Groups{own}};
+        bank_below_q[b] <= {Groups{below}};
+        bank_meas_q[b]  <= {Groups{own || below}};
+        bank_open_q[b]  <= {Groups{(left && request_slot.round == '0) || below}};
+      end
+    end
+
+    for (genvar g = 0; g < Groups; g++) begin : g_group
+      assign bank_update[b][g] = bank_left_q[b][g] || bank_right_q[b][g] || bank_meas_q[b][g];
+
+      always_comb begin
+        present[g] = (bank_left_q[b][g] || bank_right_q[b][g]) ? '1 : SideEdges'(1);
+        for (int k = 0; k < SideEdges; k++) begin
+          if (bank_left_q[b][g]) begin
+            edge_index[g][k] = EdgeWidth'(k);
+          end else if (bank_right_q[b][g]) begin
+            edge_index[g][k] = EdgeWidth'(SideEdges + k);
+          end else if (bank_own_q[b][g]) begin
+            edge_index[g][k] = EdgeWidth'(EdgeMeasOwn);
+          end else begin
+            edge_index[g][k] = EdgeWidth'(EdgeMeasBelow);
+          end
         end
       end
     end
 
     for (genvar c = 0; c < Positions; c++) begin : g_node
+      localparam int unsigned Group = c / GroupNodes;
+
       port_magnitude_t magnitude;
       logic [SideEdges-1:0] sign;
       logic [SideEdges-1:0] decision;
@@ -242,23 +357,33 @@ module sar_bpd_check
         logic port_sign;
         logic port_decision;
 
+        logic left_port;
+        logic right_port;
+        logic own_port;
+        logic below_port;
+        logic meas_port;
+
+        assign left_port  = bank_left_q[b][Group];
+        assign right_port = bank_right_q[b][Group];
+        assign own_port   = bank_own_q[b][Group];
+        assign below_port = bank_below_q[b][Group];
+        assign meas_port  = bank_meas_q[b][Group];
+
+        // The flags are one-hot, so each port ors its sources. A measurement slot brings one
+        // message, on port 0, and the others carry 31.
         always_comb begin
-          if (bank_left[b]) begin
-            port_magnitude = in_magnitude[LeftLane][k];
-            port_sign = in_sign[LeftLane][k];
-            port_decision = v2c.decision[LeftLane];
-          end else if (bank_right[b]) begin
-            port_magnitude = in_magnitude[RightLane][k];
-            port_sign = in_sign[RightLane][k];
-            port_decision = v2c.decision[RightLane];
-          end else if (k == 0) begin
-            port_magnitude = own_round ? in_magnitude[c][0] : in_magnitude[c][1];
-            port_sign = own_round ? in_sign[c][0] : in_sign[c][1];
-            port_decision = v2c.decision[c];
+          port_magnitude = ({MagWidth{left_port}} & in_magnitude[LeftLane][k]) |
+              ({MagWidth{right_port}} & in_magnitude[RightLane][k]);
+          port_sign = (left_port && in_sign[LeftLane][k]) || (right_port && in_sign[RightLane][k]);
+          port_decision = (left_port && v2c.decision[LeftLane]) ||
+              (right_port && v2c.decision[RightLane]);
+          if (k == 0) begin
+            port_magnitude |= ({MagWidth{own_port}} & in_magnitude[c][0]) |
+                ({MagWidth{below_port}} & in_magnitude[c][1]);
+            port_sign = port_sign || (own_port && in_sign[c][0]) || (below_port && in_sign[c][1]);
+            port_decision = port_decision || (meas_port && v2c.decision[c]);
           end else begin
-            port_magnitude = MagWidth'(MsgMax);
-            port_sign = 1'b0;
-            port_decision = 1'b0;
+            port_magnitude |= {MagWidth{meas_port}} & MagWidth'(MsgMax);
           end
         end
 
@@ -269,11 +394,11 @@ module sar_bpd_check
 
       sar_bpd_check_node u_node (
           .clk         (clk),
-          .update      (bank_update[b]),
-          .open        (bank_open[b]),
+          .update      (bank_update[b][Group]),
+          .open        (bank_open_q[b][Group]),
           .detection   (detection_bits[c]),
-          .present     (present),
-          .edge_index  (edge_index),
+          .present     (present[Group]),
+          .edge_index  (edge_index[Group]),
           .magnitude   (magnitude),
           .sign        (sign),
           .decision    (decision),
@@ -336,6 +461,14 @@ module sar_bpd_check
 
   logic unused;
   assign unused = ^{
+    ahead_slot.zero,
+    ahead_slot.parity,
+    ahead_slot.leg,
+    ahead_slot.pass_first,
+    ahead_slot.pass_last,
+    ahead_slot.final_window,
+    ahead_slot.commit,
+    ahead_slot.carry,
     message_slot.round,
     message_slot.parity,
     message_slot.leg,
@@ -348,7 +481,6 @@ module sar_bpd_check
     request_slot.leg,
     request_slot.pass_first,
     request_slot.pass_last,
-    request_slot.final_window,
     request_slot.commit,
     request_slot.carry,
     arrive_slot.zero,
@@ -358,6 +490,8 @@ module sar_bpd_check
     arrive_slot.pass_last,
     arrive_slot.commit,
     arrive_slot.carry,
+    arrive_slot.top,
+    arrive_slot.final_window,
     finish_slot.zero,
     finish_slot.leg,
     finish_slot.pass_first,

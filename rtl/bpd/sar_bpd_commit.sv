@@ -17,6 +17,7 @@ module sar_bpd_commit
 );
 
   localparam int unsigned CauseWidth = 2;
+  localparam int unsigned HalfStamp = StampWidth / 2;
 
   typedef logic [RoundWidth-1:0] round_t;
 
@@ -38,7 +39,10 @@ module sar_bpd_commit
   logic [LegWidth-1:0] stage_leg_q;
   logic [IterWidth-1:0] stage_iter_q;
   logic [GlobalIterWidth-1:0] stage_global_q;
-  logic [StampWidth-1:0] stage_stamp_q;
+  logic [StampWidth-1:0] stage_age_q;
+  logic [HalfStamp:0] age_low_q;
+  logic [HalfStamp-1:0] now_high_q;
+  logic [HalfStamp-1:0] stamp_high_q;
 
   // record register
   logic [Observables-1:0] observables;
@@ -47,7 +51,7 @@ module sar_bpd_commit
   logic record_valid_q;
   logic record_closing_q;
   logic [GlobalIterWidth-1:0] record_global_q;
-  logic [StampWidth-1:0] record_stamp_q;
+  logic [StampWidth-1:0] record_age_q;
   logic handshake;
 
   // end decode
@@ -77,8 +81,18 @@ module sar_bpd_commit
       stage_leg_q <= converged ? window_end.leg : '0;
       stage_iter_q <= converged ? window_end.iteration : '0;
       stage_global_q <= window_end.global_iteration;
-      stage_stamp_q <= window_end.window.stamp;
     end
+  end
+
+  // The descriptor is held from the start, so the age is taken in every cycle, free of the end
+  // decision, and split over two cycles at half width. stage_age_q lags now by two cycles.
+  always_ff @(posedge clk) begin
+    age_low_q <= {1'b0, free.now[HalfStamp-1:0]} - {1'b0, window_end.window.stamp[HalfStamp-1:0]};
+    now_high_q <= free.now[StampWidth-1:HalfStamp];
+    stamp_high_q <= window_end.window.stamp[StampWidth-1:HalfStamp];
+    stage_age_q <= {
+      now_high_q - stamp_high_q - HalfStamp'(age_low_q[HalfStamp]), age_low_q[HalfStamp-1:0]
+    };
   end
 
   // freed rounds and carry
@@ -124,7 +138,16 @@ module sar_bpd_commit
       record_q <= record_d;
       record_closing_q <= stage_closing_q;
       record_global_q <= stage_global_q;
-      record_stamp_q <= stage_stamp_q;
+    end
+  end
+
+  // The latency is kept as a running age, so the handshake only copies it. The age loaded in
+  // the cycle after the end is that of the cycle before the end, and is valid with the record.
+  always_ff @(posedge clk) begin
+    if (stage_valid_q) begin
+      record_age_q <= stage_age_q + 32'd3;
+    end else begin
+      record_age_q <= record_age_q + 1'b1;
     end
   end
 
@@ -151,7 +174,7 @@ module sar_bpd_commit
         evt.record_closing <= record_closing_q;
         evt.record_cause <= cause_e'(record_q[RecCauseLsb+:CauseWidth]);
         evt.record_iteration <= record_global_q;
-        evt.record_latency <= free.now - record_stamp_q;
+        evt.record_latency <= record_age_q;
       end
     end
   end

@@ -25,11 +25,11 @@ module sar_bpd_csr
   localparam int unsigned CounterIndexWidth = $clog2(Counters);
   localparam int unsigned BinWidth = $clog2(HistBins);
   localparam int unsigned ShiftWidth = 4;
+  localparam int unsigned Shifts = 2 ** ShiftWidth;
   localparam int unsigned MaskWordWidth = $clog2(MaskWords);
   localparam int unsigned MaskIndexWidth = $clog2(Observables);
   localparam int unsigned MaskStrideWords = ObsMaskStride / 4;
   localparam int unsigned MaskPadWidth = 32 * (2 ** MaskWordWidth);
-  localparam int unsigned IterCountWidth = 16;
 
   typedef logic [WordWidth-1:0] word_t;
 
@@ -79,8 +79,37 @@ module sar_bpd_csr
 
   localparam logic [BudgetWidth-1:0] BudgetFloor = BudgetWidth'(BudgetMin);
 
+  // register groups of an access
+  typedef enum logic [2:0] {
+    GroupSingle   = 3'd0,
+    GroupMask     = 3'd1,
+    GroupHistLat  = 3'd2,
+    GroupHistIter = 3'd3,
+    GroupCounter  = 3'd4,
+    GroupStrength = 3'd5
+  } group_e;
+
   function automatic logic [IterWidth-1:0] iter_floor(logic [IterWidth-1:0] value);
     return (value == '0) ? IterWidth'(1) : value;
+  endfunction
+
+  // Histogram bin of value >> shift, with the shift as a one-hot pick and a mask of the bits
+  // that reach past the last bin, both registered with the shift.
+  function automatic logic [BinWidth-1:0] hist_bin(
+      logic [StampWidth-1:0] value, logic [Shifts-1:0] pick, logic [StampWidth-1:0] over);
+    logic [BinWidth-1:0] low;
+    for (int unsigned k = 0; k < BinWidth; k++) begin
+      low[k] = |(pick & value[k+:Shifts]);
+    end
+    return (|(value & over)) ? BinWidth'(HistBins - 1) : low;
+  endfunction
+
+  function automatic logic [Shifts-1:0] shift_pick(logic [ShiftWidth-1:0] shift);
+    return Shifts'(1) << shift;
+  endfunction
+
+  function automatic logic [StampWidth-1:0] shift_over(logic [ShiftWidth-1:0] shift);
+    return '1 << (int'(shift) + BinWidth);
   endfunction
 
   // setup-phase decode
@@ -91,25 +120,34 @@ module sar_bpd_csr
   logic                                           mapped;
   logic                                           writable;
   logic                                           parameter_word;
+  group_e                                         group;
+  logic        [MaskIndexWidth+MaskWordWidth-1:0] mask_offset;
+  logic        [           CounterIndexWidth-1:0] counter_index;
 
   word_t                                          word_q;
   logic                                           write_q;
   logic                                           error_q;
   logic                                           parameter_q;
-  logic                                           mask_q;
+  logic                                           clear_write_q;
+  group_e                                         group_q;
+  logic        [              MaskIndexWidth-1:0] mask_index_q;
+  logic        [               MaskWordWidth-1:0] mask_word_q;
+  logic        [           CounterIndexWidth-1:0] counter_index_q;
 
   // access phase
   logic                                           access;
   logic                                           write_ok;
   logic                                           clear;
-  logic        [MaskIndexWidth+MaskWordWidth-1:0] mask_offset;
-  logic        [              MaskIndexWidth-1:0] mask_index;
-  logic        [               MaskWordWidth-1:0] mask_word;
+  logic                                           cleared_q;
 
   // control and interrupt
   logic                                           enable_q;
   logic        [                  ShiftWidth-1:0] lat_shift_q;
   logic        [                  ShiftWidth-1:0] iter_shift_q;
+  logic        [                      Shifts-1:0] lat_pick_q;
+  logic        [                  StampWidth-1:0] lat_over_q;
+  logic        [                      Shifts-1:0] iter_pick_q;
+  logic        [                  StampWidth-1:0] iter_over_q;
   logic        [                     IrqBits-1:0] irq_enable_q;
   logic        [                     IrqBits-1:0] irq_status_q;
   logic        [                     IrqBits-1:0] irq_set;
@@ -146,10 +184,7 @@ module sar_bpd_csr
   logic        [                CounterWidth-1:0] count               [            Counters];
   logic                                           window_record;
   logic                                           converged_record;
-  logic        [              IterCountWidth-1:0] iter_below;
-  logic                                           iter_round_up;
-  logic        [              IterCountWidth-1:0] iter_shifted;
-  logic        [                  StampWidth-1:0] lat_shifted;
+  logic        [                  StampWidth-1:0] iter_count;
   logic        [                    BinWidth-1:0] iter_bin;
   logic        [                    BinWidth-1:0] lat_bin;
   logic        [                    HistBins-1:0] hist_iter_inc;
@@ -158,6 +193,8 @@ module sar_bpd_csr
   logic        [                CounterWidth-1:0] hist_lat            [            HistBins];
   logic        [                  StampWidth-1:0] lat_last_q;
   logic        [                  StampWidth-1:0] lat_max_q;
+  logic        [                  StampWidth-1:0] lat_last;
+  logic        [                  StampWidth-1:0] lat_max;
 
   // read
   logic        [                            31:0] status;
@@ -198,6 +235,26 @@ module sar_bpd_csr
     endcase
   end
 
+  // group decode, in the order of precedence of a read
+  always_comb begin
+    if (in_mask) begin
+      group = GroupMask;
+    end else if (word >= WordHistLat) begin
+      group = GroupHistLat;
+    end else if (word >= WordHistIter) begin
+      group = GroupHistIter;
+    end else if (word >= WordCounters && word < WordCounters + word_t'(Counters)) begin
+      group = GroupCounter;
+    end else if (word >= WordStrengthTable && word < WordCounters) begin
+      group = GroupStrength;
+    end else begin
+      group = GroupSingle;
+    end
+  end
+
+  assign mask_offset   = (MaskIndexWidth + MaskWordWidth)'(word - WordObsMask);
+  assign counter_index = CounterIndexWidth'(word - WordCounters);
+
   // The access phase uses the decode of its setup phase, which APB holds stable. A setup phase
   // loads these registers in reset too, because an access in the first cycle after reset has its
   // setup phase in the last reset cycle.
@@ -207,24 +264,28 @@ module sar_bpd_csr
       write_q <= pwrite;
       error_q <= !mapped || (pwrite && !writable);
       parameter_q <= pwrite && parameter_word;
-      mask_q <= in_mask;
+      clear_write_q <= pwrite && word == WordCtrl;
+      group_q <= group;
+      mask_index_q <= mask_offset[MaskWordWidth+:MaskIndexWidth];
+      mask_word_q <= mask_offset[MaskWordWidth-1:0];
+      counter_index_q <= counter_index;
     end else if (!rst_n) begin
       word_q <= '0;
       write_q <= 1'b0;
       error_q <= 1'b0;
       parameter_q <= 1'b0;
-      mask_q <= 1'b0;
+      clear_write_q <= 1'b0;
+      group_q <= GroupSingle;
+      mask_index_q <= '0;
+      mask_word_q <= '0;
+      counter_index_q <= '0;
     end
   end
 
-  assign access = psel && penable && rst_n;
-  assign pready = access;
-  assign pslverr = access && error_q;
+  assign access   = psel && penable && rst_n;
+  assign pready   = access;
+  assign pslverr  = access && error_q;
   assign write_ok = access && write_q && !error_q;
-
-  assign mask_offset = (MaskIndexWidth + MaskWordWidth)'(word_q - WordObsMask);
-  assign mask_index = mask_offset[MaskWordWidth+:MaskIndexWidth];
-  assign mask_word = mask_offset[MaskWordWidth-1:0];
 
   // control
   always_ff @(posedge clk) begin
@@ -232,6 +293,10 @@ module sar_bpd_csr
       enable_q <= CtrlReset[CtrlEnable];
       lat_shift_q <= CtrlReset[CtrlLatShiftLsb+:ShiftWidth];
       iter_shift_q <= CtrlReset[CtrlIterShiftLsb+:ShiftWidth];
+      lat_pick_q <= shift_pick(CtrlReset[CtrlLatShiftLsb+:ShiftWidth]);
+      lat_over_q <= shift_over(CtrlReset[CtrlLatShiftLsb+:ShiftWidth]);
+      iter_pick_q <= shift_pick(CtrlReset[CtrlIterShiftLsb+:ShiftWidth]);
+      iter_over_q <= shift_over(CtrlReset[CtrlIterShiftLsb+:ShiftWidth]);
       irq_enable_q <= '0;
     end else if (write_ok) begin
       if (word_q == WordCtrl && pstrb[0]) begin
@@ -240,6 +305,10 @@ module sar_bpd_csr
       if (word_q == WordCtrl && pstrb[1]) begin
         lat_shift_q  <= pwdata[CtrlLatShiftLsb+:ShiftWidth];
         iter_shift_q <= pwdata[CtrlIterShiftLsb+:ShiftWidth];
+        lat_pick_q   <= shift_pick(pwdata[CtrlLatShiftLsb+:ShiftWidth]);
+        lat_over_q   <= shift_over(pwdata[CtrlLatShiftLsb+:ShiftWidth]);
+        iter_pick_q  <= shift_pick(pwdata[CtrlIterShiftLsb+:ShiftWidth]);
+        iter_over_q  <= shift_over(pwdata[CtrlIterShiftLsb+:ShiftWidth]);
       end
       if (word_q == WordIrqEnable && pstrb[0]) begin
         irq_enable_q <= pwdata[IrqBits-1:0];
@@ -247,7 +316,18 @@ module sar_bpd_csr
     end
   end
 
-  assign clear = write_ok && word_q == WordCtrl && pstrb[0] && pwdata[CtrlClear];
+  // The setup phase decodes a write of CTRL, and the clear reaches the counters from a register
+  // in the next cycle, where they read zero.
+  assign clear = access && clear_write_q && pstrb[0] && pwdata[CtrlClear];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cleared_q <= 1'b0;
+    end else begin
+      cleared_q <= clear;
+    end
+  end
+
   assign cfg.enable = enable_q;
 
   // shadow registers; minimums apply after the byte strobes
@@ -316,8 +396,8 @@ module sar_bpd_csr
       end
       for (int unsigned j = 0; j < Observables; j++) begin
         for (int unsigned i = 0; i < DataQubits; i++) begin
-          if (mask_q && mask_index == MaskIndexWidth'(j) && mask_word == MaskWordWidth'(i / 32) &&
-              pstrb[(i%32)/8]) begin
+          if (group_q == GroupMask && mask_index_q == MaskIndexWidth'(j) &&
+              mask_word_q == MaskWordWidth'(i / 32) && pstrb[(i%32)/8]) begin
             obs_mask_q[j][i] <= pwdata[i%32];
           end
         end
@@ -401,23 +481,16 @@ module sar_bpd_csr
     ) u_counter (
         .clk      (clk),
         .rst_n    (rst_n),
-        .clear    (clear),
+        .cleared  (cleared_q),
         .increment(count_inc[i]),
         .value    (count[i])
     );
   end
 
-  // histograms
-  // (n + 1) >> ITER_SHIFT is formed without a wide adder: the shifted value goes up by one when
-  // every bit shifted out is one.
-  assign iter_below = (IterCountWidth'(1) << iter_shift_q) - 1'b1;
-  assign iter_round_up = (IterCountWidth'(evt.record_iteration) | ~iter_below) == '1;
-  assign iter_shifted = IterCountWidth'(evt.record_iteration) >> iter_shift_q;
-  assign iter_bin = (iter_shifted >= IterCountWidth'(HistBins - 1)) ? BinWidth'(HistBins - 1) :
-      iter_shifted[BinWidth-1:0] + BinWidth'(iter_round_up);
-  assign lat_shifted = evt.record_latency >> lat_shift_q;
-  assign lat_bin = (lat_shifted[StampWidth-1:BinWidth] != '0) ? BinWidth'(HistBins - 1) :
-      lat_shifted[BinWidth-1:0];
+  // histograms; the iteration bins count n + 1
+  assign iter_count = StampWidth'(evt.record_iteration) + 1'b1;
+  assign iter_bin = hist_bin(iter_count, iter_pick_q, iter_over_q);
+  assign lat_bin = hist_bin(evt.record_latency, lat_pick_q, lat_over_q);
 
   always_comb begin
     hist_iter_inc = '0;
@@ -432,7 +505,7 @@ module sar_bpd_csr
     ) u_iter (
         .clk      (clk),
         .rst_n    (rst_n),
-        .clear    (clear),
+        .cleared  (cleared_q),
         .increment(hist_iter_inc[b]),
         .value    (hist_iter[b])
     );
@@ -442,22 +515,26 @@ module sar_bpd_csr
     ) u_lat (
         .clk      (clk),
         .rst_n    (rst_n),
-        .clear    (clear),
+        .cleared  (cleared_q),
         .increment(hist_lat_inc[b]),
         .value    (hist_lat[b])
     );
   end
 
-  // latency
+  // latency, cleared as the counters
+  assign lat_last = cleared_q ? '0 : lat_last_q;
+  assign lat_max  = cleared_q ? '0 : lat_max_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       lat_last_q <= '0;
       lat_max_q  <= '0;
     end else if (window_record) begin
       lat_last_q <= evt.record_latency;
-      if (evt.record_latency > lat_max_q) begin
-        lat_max_q <= evt.record_latency;
-      end
+      lat_max_q  <= (cleared_q || evt.record_latency > lat_max_q) ? evt.record_latency : lat_max;
+    end else begin
+      lat_last_q <= lat_last;
+      lat_max_q  <= lat_max;
     end
   end
 
@@ -513,19 +590,20 @@ module sar_bpd_csr
     end
   end
 
-  assign mask_padded = MaskPadWidth'(mask_words[mask_index]);
+  assign mask_padded = MaskPadWidth'(mask_words[mask_index_q]);
 
+  // the group and the indexes come decoded from the setup phase
   always_comb begin
     read_value = '0;
-    if (mask_q) begin
-      read_value = mask_padded[32*mask_word+:32];
-    end else if (word_q >= WordHistLat) begin
+    if (group_q == GroupMask) begin
+      read_value = mask_padded[32*mask_word_q+:32];
+    end else if (group_q == GroupHistLat) begin
       read_value = hist_lat[word_q[BinWidth-1:0]];
-    end else if (word_q >= WordHistIter) begin
+    end else if (group_q == GroupHistIter) begin
       read_value = hist_iter[word_q[BinWidth-1:0]];
-    end else if (word_q >= WordCounters && word_q < WordCounters + word_t'(Counters)) begin
-      read_value = count_words[CounterIndexWidth'(word_q-WordCounters)];
-    end else if (word_q >= WordStrengthTable && word_q < WordCounters) begin
+    end else if (group_q == GroupCounter) begin
+      read_value = count_words[counter_index_q];
+    end else if (group_q == GroupStrength) begin
       read_value = strength_word[word_q[1:0]];
     end else begin
       unique case (word_q)
@@ -548,8 +626,8 @@ module sar_bpd_csr
           read_value[IterTLsb+:IterWidth] = t_q;
           read_value[IterLegsLsb+:LegWidth] = legs_q;
         end
-        WordLatLast: read_value = lat_last_q;
-        WordLatMax: read_value = lat_max_q;
+        WordLatLast: read_value = lat_last;
+        WordLatMax: read_value = lat_max;
         WordIrqStatus: read_value[IrqBits-1:0] = irq_status_q;
         WordIrqEnable: read_value[IrqBits-1:0] = irq_enable_q;
         default: read_value = '0;

@@ -3,7 +3,7 @@ module sar_bpd_csr_counter #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
-    input  logic             clear,
+    input  logic             cleared,
     input  logic             increment,
     output logic [WIDTH-1:0] value
 );
@@ -21,9 +21,14 @@ module sar_bpd_csr_counter #(
   assign low_full  = low_q == '1;
   assign saturated = low_full && high_q == '1;
 
+  // A clear reaches the counter in the cycle after its write. The counter then reads zero and
+  // counts on from zero, as if the clear had taken effect at once.
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       low_q  <= '0;
+      high_q <= '0;
+    end else if (cleared) begin
+      low_q  <= LowWidth'(increment);
       high_q <= '0;
     end else if (increment && !saturated) begin
       low_q <= low_q + 1'b1;
@@ -33,6 +38,6 @@ module sar_bpd_csr_counter #(
     end
   end
 
-  assign value = {high_q, low_q};
+  assign value = cleared ? '0 : {high_q, low_q};
 
 endmodule

@@ -33,6 +33,19 @@ module sar_bpd_ingest
     RunOpen   = 2'd2
   } run_state_e;
 
+  // one-hot ring entry of a window round, the one-hot base turned by the round
+  function automatic logic [RingRounds-1:0] ring_pick(ring_ptr_t base,
+                                                      logic [RoundWidth-1:0] round);
+    logic [RingRounds-1:0] pick;
+    pick = RingRounds'(1) << base;
+    for (int unsigned k = 0; k < RoundWidth; k++) begin
+      if (round[k]) begin
+        pick = (pick << (2 ** k)) | (pick >> (RingRounds - 2 ** k));
+      end
+    end
+    return pick;
+  endfunction
+
   function automatic ring_ptr_t ring_add(ring_ptr_t entry, logic [RingWidth-1:0] offset);
     logic [RingWidth:0] sum;
     sum = {1'b0, entry} + {1'b0, offset};
@@ -60,10 +73,17 @@ module sar_bpd_ingest
 
   // run state
   run_state_e                         state_q;
+  logic                               restart_q;
   logic         [RoundIndexWidth-1:0] expected_q;
+  logic         [RoundIndexWidth-1:0] expected_plus_q;
+  logic                               expected_step_q;
+  logic         [RoundIndexWidth-1:0] expected;
+  logic         [RoundIndexWidth-1:0] expected_next;
   row_t                               prev_q;
   logic         [     RoundWidth-1:0] pos_q;
   logic         [RoundIndexWidth-1:0] first_q;
+  logic                               first_step_q;
+  logic         [RoundIndexWidth-1:0] first;
   ring_ptr_t                          base_q;
 
   logic                               declare_full;
@@ -75,18 +95,21 @@ module sar_bpd_ingest
   window_t                            tail_desc;
 
   // ring
-  row_t                               ring_q           [  RingRounds];
+  row_t                               ring_q           [RingRounds];
   ring_ptr_t                          write_q;
   logic         [      RingWidth-1:0] rounds_q;
+  logic                               rounds_step_q;
+  logic         [      RingWidth-1:0] rounds;
   logic         [      RingWidth-1:0] rounds_kept;
   logic         [     RoundWidth-1:0] freed;
   logic                               ring_full_next;
 
   // window queue
-  window_t                            queue_q          [  QueueSlots];
+  window_t                            queue_q          [QueueSlots];
   queue_count_t                       queued_q;
   queue_count_t                       queued_kept;
   queue_count_t                       queued_next;
+  logic                               queue_full_next;
   logic                               push_first;
   logic                               push_second;
   logic                               full_q;
@@ -95,10 +118,10 @@ module sar_bpd_ingest
   ring_ptr_t                          started_base_q;
   row_t                               started_carry_q;
   row_t                               carry_q;
-  ring_ptr_t                          det_base;
-  row_t                               det_carry;
-  ring_ptr_t                          det_entry;
-  row_t                               ring_read        [2**RingWidth];
+  logic         [     RingRounds-1:0] head_pick;
+  logic         [     RingRounds-1:0] started_pick;
+  row_t                               head_row;
+  row_t                               started_row;
   row_t                               det_bits_q;
 
   logic         [     StampWidth-1:0] now_q;
@@ -113,7 +136,8 @@ module sar_bpd_ingest
   assign beat_final = s_axis_tdata[BeatFinalBit];
   assign beat_index = s_axis_tdata[BeatIndexLsb+:RoundIndexWidth];
   assign index_zero = beat_index == '0;
-  assign index_expected = beat_index == expected_q;
+  assign index_expected = restart_q ? beat_index == RoundIndexWidth'(1'b1) :
+      expected_step_q ? beat_index == expected_plus_q : beat_index == expected_q;
 
   // beat decision
   always_comb begin
@@ -161,7 +185,7 @@ module sar_bpd_ingest
     continue_desc = '{
         closing: 1'b0,
         final_window: beat_final,
-        first: first_q,
+        first: first,
         rounds: beat_final ? pos_q + 1'b1 : FullRounds,
         base: base_q,
         stamp: now_q
@@ -177,7 +201,7 @@ module sar_bpd_ingest
     closing_desc = '{
         closing: 1'b1,
         final_window: 1'b0,
-        first: first_q,
+        first: first,
         rounds: pos_q,
         base: base_q,
         stamp: now_q
@@ -191,40 +215,54 @@ module sar_bpd_ingest
     end
   end
 
+  // The beat decision waits for the stream inputs, so it only sets flags for the expected index
+  // and the first round of the window, which the next cycle applies: a started run, a continued
+  // run and a full window. The expected index is also kept plus one, so that the beat's index is
+  // compared with registers and the flags select among the results.
+  assign expected = restart_q ? RoundIndexWidth'(1'b1) :
+      expected_step_q ? expected_plus_q : expected_q;
+  assign expected_next = restart_q ? RoundIndexWidth'(2'd2) :
+      expected_step_q ? expected_plus_q + 1'b1 : expected_plus_q;
+  assign first = restart_q ? '0 : first_step_q ? first_q + WindowStride : first_q;
+
   // run state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= RunResync;
+      restart_q <= 1'b0;
       expected_q <= '0;
+      expected_plus_q <= RoundIndexWidth'(1'b1);
+      expected_step_q <= 1'b0;
       pos_q <= '0;
       first_q <= '0;
+      first_step_q <= 1'b0;
       base_q <= '0;
     end else begin
       state_q <= state_d;
+      restart_q <= start_run;
+      expected_q <= expected;
+      expected_plus_q <= expected_next;
+      expected_step_q <= continue_run;
+      first_q <= first;
+      first_step_q <= declare_full;
       if (start_run) begin
-        expected_q <= RoundIndexWidth'(1'b1);
-        pos_q <= RoundWidth'(1);
-        first_q <= '0;
+        pos_q  <= RoundWidth'(1);
         base_q <= write_q;
+      end else if (declare_full) begin
+        pos_q  <= OverlapRound;
+        base_q <= ring_add(base_q, RingWidth'(CommitRounds));
       end else if (continue_run) begin
-        expected_q <= expected_q + 1'b1;
-        if (declare_full) begin
-          pos_q   <= OverlapRound;
-          first_q <= first_q + WindowStride;
-          base_q  <= ring_add(base_q, RingWidth'(CommitRounds));
-        end else begin
-          pos_q <= pos_q + 1'b1;
-        end
+        pos_q <= pos_q + 1'b1;
       end
     end
   end
 
   // The entry after the newest round is free whenever the ring is not full, so it is written in
   // every such cycle and only a stored round moves the write entry on. This keeps the beat's
-  // handshake and decision off the enables of the ring.
+  // handshake and decision off the enables of the ring, and the handshake off its data too.
   always_ff @(posedge clk) begin
     if (!full_q) begin
-      ring_q[write_q] <= continue_run ? beat_meas ^ prev_q : beat_meas;
+      ring_q[write_q] <= (state_q == RunOpen && index_expected) ? beat_meas ^ prev_q : beat_meas;
     end
   end
 
@@ -235,20 +273,24 @@ module sar_bpd_ingest
     end
   end
 
+  // ring occupancy; a stored round is counted in the next cycle, as the pending step
+  assign rounds = rounds_q + RingWidth'(rounds_step_q);
   assign freed = free.valid ? free.count : '0;
-  assign rounds_kept = rounds_q - RingWidth'(freed);
+  assign rounds_kept = rounds - RingWidth'(freed);
   assign ring_full_next = store ? rounds_kept == RingWidth'(RingRounds - 1) :
       rounds_kept == RingWidth'(RingRounds);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_q  <= '0;
+      write_q <= '0;
       rounds_q <= '0;
+      rounds_step_q <= 1'b0;
     end else begin
       if (store) begin
         write_q <= ring_add(write_q, RingWidth'(1));
       end
-      rounds_q <= rounds_kept + RingWidth'(store);
+      rounds_q <= rounds_kept;
+      rounds_step_q <= store;
     end
   end
 
@@ -256,12 +298,25 @@ module sar_bpd_ingest
   assign push_first  = close_run || declare_continue || declare_start;
   assign push_second = close_run && declare_start;
   assign queued_kept = queued_q - queue_count_t'(win.start);
-  assign queued_next = queued_kept + queue_count_t'(push_first) + queue_count_t'(push_second);
+
+  // the declarations of the beat select among counts formed ahead of them
+  always_comb begin
+    if (push_second) begin
+      queued_next = queued_kept + queue_count_t'(2);
+      queue_full_next = queued_kept >= queue_count_t'(QueueDepth - 2);
+    end else if (push_first) begin
+      queued_next = queued_kept + queue_count_t'(1);
+      queue_full_next = queued_kept >= queue_count_t'(QueueDepth - 1);
+    end else begin
+      queued_next = queued_kept;
+      queue_full_next = queued_kept >= queue_count_t'(QueueDepth);
+    end
+  end
 
   for (genvar i = 0; i < QueueSlots; i++) begin : g_queue
     window_t next;
-    logic    at_kept;
-    logic    after_kept;
+    window_t kept;
+    window_t moved;
 
     if (i + 1 < QueueSlots) begin : g_shift
       assign next = queue_q[i+1];
@@ -271,18 +326,27 @@ module sar_bpd_ingest
 
     // The two slots behind the tail are free, so they are written in every cycle and the count
     // alone tells what was declared. A closing record takes the first of them, ahead of the final
-    // window of the run that the same beat starts.
-    assign at_kept = queued_kept == queue_count_t'(i);
-    assign after_kept = queued_kept + 1'b1 == queue_count_t'(i);
+    // window of the run that the same beat starts. The slot's next value is formed both for a
+    // start and for none, and the start, which comes late in the cycle, picks one.
+    always_comb begin
+      if (queued_q == queue_count_t'(i)) begin
+        kept = tail_desc;
+      end else if (queued_q + 1'b1 == queue_count_t'(i)) begin
+        kept = start_desc;
+      end else begin
+        kept = queue_q[i];
+      end
+      if (queued_q == queue_count_t'(i + 1)) begin
+        moved = tail_desc;
+      end else if (queued_q == queue_count_t'(i)) begin
+        moved = start_desc;
+      end else begin
+        moved = next;
+      end
+    end
 
     always_ff @(posedge clk) begin
-      if (at_kept) begin
-        queue_q[i] <= tail_desc;
-      end else if (after_kept) begin
-        queue_q[i] <= start_desc;
-      end else if (win.start) begin
-        queue_q[i] <= next;
-      end
+      queue_q[i] <= win.start ? moved : kept;
     end
   end
 
@@ -292,7 +356,7 @@ module sar_bpd_ingest
       full_q   <= 1'b0;
     end else begin
       queued_q <= queued_next;
-      full_q   <= ring_full_next || queued_next >= queue_count_t'(QueueDepth);
+      full_q   <= ring_full_next || queue_full_next;
     end
   end
 
@@ -315,21 +379,25 @@ module sar_bpd_ingest
     end
   end
 
-  // detection rows; a request in the start cycle already reads the window that starts
-  assign det_base  = win.start ? queue_q[0].base : started_base_q;
-  assign det_carry = win.start ? carry_q : started_carry_q;
-  assign det_entry = ring_add(det_base, RingWidth'(det.round));
+  // Detection rows. A request in the start cycle already reads the window that starts. The row
+  // is read for both windows before the start is known, and the start picks between the two,
+  // because it comes late in the cycle.
+  assign head_pick = ring_pick(queue_q[0].base, det.round);
+  assign started_pick = ring_pick(started_base_q, det.round);
 
-  // padded to a power of two, so that every entry number reads a defined row
   always_comb begin
-    for (int unsigned i = 0; i < 2 ** RingWidth; i++) begin
-      ring_read[i] = (i < RingRounds) ? ring_q[i] : '0;
+    head_row = '0;
+    started_row = '0;
+    for (int unsigned i = 0; i < RingRounds; i++) begin
+      head_row |= head_pick[i] ? ring_q[i] : '0;
+      started_row |= started_pick[i] ? ring_q[i] : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (det.req) begin
-      det_bits_q <= ring_read[det_entry] ^ ((det.round == '0) ? det_carry : '0);
+      det_bits_q <= win.start ? head_row ^ ((det.round == '0) ? carry_q : '0) :
+          started_row ^ ((det.round == '0) ? started_carry_q : '0);
     end
   end
 
@@ -361,7 +429,7 @@ module sar_bpd_ingest
   assign evt.seq_error = seq_error_q;
   assign evt.resync = state_q == RunResync;
   assign evt.run = state_q == RunOpen;
-  assign evt.rounds = rounds_q;
+  assign evt.rounds = rounds;
   assign evt.queued = 3'(queued_q);
 
   // reserved beat fields are ignored

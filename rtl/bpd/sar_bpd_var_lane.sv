@@ -3,14 +3,14 @@ module sar_bpd_var_lane
 (
     input logic clk,
 
-    input logic                         read_valid,
-    input marginal_t                    read_marginal,
-    input logic signed [PriorWidth-1:0] read_prior,
+    input logic                            read_valid,
+    input marginal_t                       read_marginal,
+    input logic signed [   PriorWidth-1:0] read_prior,
+    input logic signed [StrengthWidth-1:0] read_strength,
 
-    input logic                            message_valid,
-    input logic signed [StrengthWidth-1:0] message_strength,
-    input msg_t                            message_c2v     [SideEdges],
-    input logic        [    SideEdges-1:0] message_sides,
+    input logic                 message_valid,
+    input msg_t                 message_c2v  [SideEdges],
+    input logic [SideEdges-1:0] message_sides,
 
     input logic                         sum_valid,
     input logic signed [PriorWidth-1:0] sum_prior,
@@ -33,6 +33,7 @@ module sar_bpd_var_lane
   localparam int unsigned MessageSumWidth = MsgWidth + 2;
   localparam int unsigned MarginalSumWidth = MarginalWidth + 1;
 
+  typedef logic signed [StrengthWidth-1:0] strength_t;
   typedef logic signed [DifferenceWidth-1:0] difference_t;
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [ScaledWidth-1:0] scaled_t;
@@ -42,6 +43,10 @@ module sar_bpd_var_lane
 
   // read stage
   difference_t difference_q;
+
+  // Every lane keeps its own copy of its strength, so that each copy drives one product. Lanes
+  // of the same table phase hold equal copies, which must stay apart in synthesis.
+  (* dont_touch = "true" *) strength_t strength_q;
 
   // message stage
   product_t product_q;
@@ -69,10 +74,14 @@ module sar_bpd_var_lane
     end
   end
 
+  always_ff @(posedge clk) begin
+    strength_q <= read_strength;
+  end
+
   // memory term and incoming messages
   always_ff @(posedge clk) begin
     if (message_valid) begin
-      product_q <= product_t'(message_strength) * product_t'(difference_q);
+      product_q <= product_t'(strength_q) * product_t'(difference_q);
       for (int unsigned side = 0; side < SideEdges; side++) begin
         c2v_q[side] <= message_sides[side] ? message_c2v[side] : '0;
       end

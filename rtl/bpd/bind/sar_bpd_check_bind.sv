@@ -1,5 +1,7 @@
 bind sar_bpd_check sar_bpd_check_chk #(
-    .RowWidth(RowWidth)
+    .RowWidth(RowWidth),
+    .Slices  (Slices),
+    .Groups  (Groups)
 ) u_check_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -13,15 +15,30 @@ bind sar_bpd_check sar_bpd_check_chk #(
     .pass_parity(pass.parity),
     .det_req(det.req),
     .det_round(det.round),
-    .read_req(read_req),
     .write_req(write_req),
-    .store_req(store.req),
-    .store_we(store.we),
-    .store_addr(store.addr),
-    .store_wdata(store.wdata),
-    .bank_left(bank_left),
-    .bank_right(bank_right),
-    .bank_own(bank_own),
-    .bank_below(bank_below),
-    .bank_open(bank_open)
+    .store_req(store_req_q),
+    .store_we(store_we_q),
+    .store_addr(store_addr_q),
+    .store_wdata(write_row),
+    .bank_left({bank_left_q[1][0], bank_left_q[0][0]}),
+    .bank_right({bank_right_q[1][0], bank_right_q[0][0]}),
+    .bank_own({bank_own_q[1][0], bank_own_q[0][0]}),
+    .bank_below({bank_below_q[1][0], bank_below_q[0][0]}),
+    .bank_open({bank_open_q[1][0], bank_open_q[0][0]}),
+    .control_copies(
+    '{
+        bank_left_q[0],
+        bank_right_q[0],
+        bank_own_q[0],
+        bank_below_q[0],
+        bank_open_q[0],
+        bank_left_q[1],
+        bank_right_q[1],
+        bank_own_q[1],
+        bank_below_q[1],
+        bank_open_q[1],
+        bank_meas_q[0],
+        bank_meas_q[1]
+    }
+    )
 );

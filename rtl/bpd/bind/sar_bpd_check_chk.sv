@@ -1,7 +1,9 @@
 module sar_bpd_check_chk
   import sar_bpd_pkg::*;
 #(
-    parameter int unsigned RowWidth = 1584
+    parameter int unsigned RowWidth = 1584,
+    parameter int unsigned Slices   = 3,
+    parameter int unsigned Groups   = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,18 +21,19 @@ module sar_bpd_check_chk
     input logic                  det_req,
     input logic [RoundWidth-1:0] det_round,
 
-    input logic                  read_req,
     input logic                  write_req,
-    input logic                  store_req,
-    input logic                  store_we,
-    input logic [RoundWidth-1:0] store_addr,
+    input logic [    Slices-1:0] store_req,
+    input logic [    Slices-1:0] store_we,
+    input logic [RoundWidth-1:0] store_addr [Slices],
     input logic [  RowWidth-1:0] store_wdata,
 
     input logic [1:0] bank_left,
     input logic [1:0] bank_right,
     input logic [1:0] bank_own,
     input logic [1:0] bank_below,
-    input logic [1:0] bank_open
+    input logic [1:0] bank_open,
+
+    input logic [Groups-1:0] control_copies[12]
 );
 
   localparam int unsigned Banks = 2;
@@ -235,6 +238,12 @@ module sar_bpd_check_chk
     else $error("bank %0d opened by neither a left slot nor the round below", b);
   end
 
+  for (genvar f = 0; f < 12; f++) begin : g_copies
+    a_copies_agree :
+    assert property (control_copies[f] == '0 || control_copies[f] == '1)
+    else $error("copies of update control %0d differ: %b", f, control_copies[f]);
+  end
+
   // rows held by the accumulators, as seen on the v2c interface
   localparam int unsigned SeenLeft = 0;
   localparam int unsigned SeenRight = 1;
@@ -286,7 +295,7 @@ module sar_bpd_check_chk
       end
 
       if (write_req) begin
-        stale_q[store_addr] <= 1'b0;
+        stale_q[store_addr[0]] <= 1'b0;
       end
       if (arrive_opens) begin
         stale_q[arrive_round] <= 1'b1;
@@ -299,11 +308,21 @@ module sar_bpd_check_chk
       held_round_q[arrive_bank] == v2c_slot.round)
   else $error("slot of round %0d reaches a row that was not opened", v2c_slot.round);
 
-  // check store
+  // check store; the reads that a slot needs, against the port of every slice
   row_t write_row;
   logic write_ordered;
+  logic read_req;
+  logic [RoundWidth-1:0] read_round;
+  logic [RoundWidth-1:0] finish_round_q;
 
   assign write_row = store_wdata;
+  assign read_req = slot.valid && !slot.zero &&
+      (slot.cls == ClassLeft || (slot.cls == ClassRight && !slot.top));
+  assign read_round = slot.round + RoundWidth'(slot.cls == ClassRight);
+
+  always_ff @(posedge clk) begin
+    finish_round_q <= v2c_slot.round;
+  end
 
   always_comb begin
     write_ordered = 1'b1;
@@ -316,29 +335,41 @@ module sar_bpd_check_chk
   assert property (!(read_req && write_req))
   else $error("check store read and write in one cycle");
 
-  a_store_port :
-  assert property (store_req == (read_req || write_req) && (!store_req || store_we == write_req))
-  else $error("check store port disagrees with the read and write requests");
-
-  a_read_slot :
-  assert property (read_req |-> slot.valid && !slot.zero && slot.cls != ClassMeas)
-  else $error("check store read without a valid left or right slot");
-
   a_read_row :
-  assert property (read_req |-> int'(store_addr) < WindowRounds)
-  else $error("check store read of row %0d", store_addr);
+  assert property (read_req |-> int'(read_round) < WindowRounds)
+  else $error("check store read of row %0d", read_round);
 
   a_read_written :
-  assert property (read_req |-> !stale_q[store_addr])
-  else $error("check store row %0d read before the write of its last pass", store_addr);
+  assert property (read_req |-> !stale_q[read_round])
+  else $error("check store row %0d read before the write of its last pass", read_round);
 
   a_write_complete :
-  assert property (write_req |-> held_round_q[store_addr[0]] == store_addr &&
-      seen_q[store_addr[0]] == '1 && (store_addr == '0 || below_q[store_addr[0]]))
-  else $error("check store row %0d written before it is complete", store_addr);
+  assert property (write_req |-> held_round_q[store_addr[0][0]] == store_addr[0] &&
+      seen_q[store_addr[0][0]] == '1 && (store_addr[0] == '0 || below_q[store_addr[0][0]]))
+  else $error("check store row %0d written before it is complete", store_addr[0]);
 
   a_write_ordered :
   assert property (write_req |-> write_ordered)
-  else $error("check store row %0d written with min1 above min2", store_addr);
+  else $error("check store row %0d written with min1 above min2", store_addr[0]);
+
+  for (genvar s = 0; s < Slices; s++) begin : g_slice
+    a_store_read :
+    assert property (read_req |-> store_req[s] && !store_we[s] && store_addr[s] == read_round)
+    else $error("slice %0d does not read row %0d for its slot", s, read_round);
+
+    a_store_write :
+    assert property (store_we[s] == write_req &&
+        (!write_req || (store_req[s] && store_addr[s] == finish_round_q)))
+    else $error("slice %0d writes apart from the completed row %0d", s, finish_round_q);
+
+    a_store_row :
+    assert property (store_req[s] |-> int'(store_addr[s]) < WindowRounds)
+    else $error("slice %0d accesses row %0d", s, store_addr[s]);
+
+    a_slices_agree :
+    assert property (store_req[s] == store_req[0] && store_we[s] == store_we[0] &&
+        (!store_req[s] || store_addr[s] == store_addr[0]))
+    else $error("slice %0d port differs from slice 0", s);
+  end
 
 endmodule

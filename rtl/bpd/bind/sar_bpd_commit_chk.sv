@@ -196,10 +196,11 @@ module sar_bpd_commit_chk
   assert property (@(posedge clk) disable iff (!rst_n) evt_record == taken_q)
   else $error("record event %b, record taken a cycle before %b", evt_record, taken_q);
 
+  // a closing record has no latency, and the registers ignore its field
   a_record_event_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_record |-> evt_closing == taken_closing_q && evt_cause == taken_cause_q &&
-      evt_iteration == taken_global_q && evt_latency == taken_latency_q)
+      evt_iteration == taken_global_q && (evt_closing || evt_latency == taken_latency_q))
   else $error("record event fields, latency %0d expected %0d", evt_latency, taken_latency_q);
 
 endmodule

@@ -43,6 +43,6 @@ bind sar_bpd_csr sar_bpd_csr_chk u_csr_chk (
     .hist_iter(hist_iter),
     .hist_lat_inc(hist_lat_inc),
     .hist_lat(hist_lat),
-    .lat_last(lat_last_q),
-    .lat_max(lat_max_q)
+    .lat_last(lat_last),
+    .lat_max(lat_max)
 );

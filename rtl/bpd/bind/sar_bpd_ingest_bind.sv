@@ -27,6 +27,8 @@ bind sar_bpd_ingest sar_bpd_ingest_chk u_ingest_chk (
     .push_second(push_second),
     .declare_start(declare_start),
     .write_entry(write_q),
-    .rounds(rounds_q),
-    .queued(queued_q)
+    .rounds(rounds),
+    .queued(queued_q),
+    .expected(expected),
+    .expected_next(expected_next)
 );

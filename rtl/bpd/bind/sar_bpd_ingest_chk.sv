@@ -39,7 +39,10 @@ module sar_bpd_ingest_chk
     input logic                       declare_start,
     input logic [      RingWidth-1:0] write_entry,
     input logic [      RingWidth-1:0] rounds,
-    input logic [QueueCountWidth-1:0] queued
+    input logic [QueueCountWidth-1:0] queued,
+
+    input logic [RoundIndexWidth-1:0] expected,
+    input logic [RoundIndexWidth-1:0] expected_next
 );
 
   default clocking @(posedge clk);
@@ -218,6 +221,10 @@ module sar_bpd_ingest_chk
   else $error("final window at %0d holds %0d rounds", win_window.first, win_window.rounds);
 
   // run state
+  a_expected_next :
+  assert property (expected_next == expected + 1'b1)
+  else $error("index after the expected %0d kept as %0d", expected, expected_next);
+
   a_state_legal :
   assert property (!(evt_resync && evt_run))
   else $error("resync and run at once");

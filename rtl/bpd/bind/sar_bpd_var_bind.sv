@@ -1,4 +1,6 @@
-bind sar_bpd_var sar_bpd_var_chk u_var_chk (
+bind sar_bpd_var sar_bpd_var_chk #(
+    .Slices(Slices)
+) u_var_chk (
     .clk(clk),
     .rst_n(rst_n),
     .slot(slot.slot),
@@ -9,10 +11,8 @@ bind sar_bpd_var sar_bpd_var_chk u_var_chk (
     .v2c_decision(v2c.decision),
     .flip(dec.flip),
     .carry(dec.carry),
-    .read_req(read_req),
-    .write_req(write_req),
-    .bank_req({g_bank[2].port.req, g_bank[1].port.req, g_bank[0].port.req}),
-    .bank_we({g_bank[2].port.we, g_bank[1].port.we, g_bank[0].port.we}),
-    .bank_addr('{g_bank[0].port.addr, g_bank[1].port.addr, g_bank[2].port.addr}),
+    .store_req(store_req_q),
+    .store_we(store_we_q),
+    .store_addr(store_addr_q),
     .write_row(write_row)
 );

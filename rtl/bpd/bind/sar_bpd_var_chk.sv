@@ -1,6 +1,7 @@
 module sar_bpd_var_chk
   import sar_bpd_pkg::*;
 #(
+    parameter  int unsigned Slices   = 2,
     localparam int unsigned RowWidth = Lanes * MarginalWidth
 ) (
     input logic clk,
@@ -18,11 +19,9 @@ module sar_bpd_var_chk
     input logic [DataQubits-1:0] flip [2],
     input logic [     Lanes-1:0] carry[2],
 
-    input logic [   Classes-1:0] read_req,
-    input logic [   Classes-1:0] write_req,
-    input logic [   Classes-1:0] bank_req,
-    input logic [   Classes-1:0] bank_we,
-    input logic [RoundWidth-1:0] bank_addr[Classes],
+    input logic [    Slices-1:0] store_req [Classes],
+    input logic [    Slices-1:0] store_we  [Classes],
+    input logic [RoundWidth-1:0] store_addr[Classes][Slices],
     input logic [  RowWidth-1:0] write_row
 );
 
@@ -59,7 +58,7 @@ module sar_bpd_var_chk
   end
 
   always_ff @(posedge clk) begin
-    write_check_q <= rst_n && write_req != '0;
+    write_check_q <= rst_n && issued_q[LatWrite].valid;
     for (int unsigned p = 0; p < Lanes; p++) begin
       sign_q[p] <= write_row[p*MarginalWidth+MarginalWidth-1];
     end
@@ -102,30 +101,44 @@ module sar_bpd_var_chk
       (!c2v_slot.valid || c2v_slot == issued_q[LatC2v]))
   else $error("c2v slot is not the slot issued %0d cycles before", LatC2v);
 
-  // variable store banks
+  // variable store banks; a slot after iteration 0 reads the marginals of its class and round,
+  // and every slot writes them back, on the port of each slice
   for (genvar bank = 0; bank < Classes; bank++) begin : g_bank
+    logic read_due;
+    logic write_due;
+
+    assign read_due  = slot.valid && slot.cls == 2'(bank);
+    assign write_due = issued_q[LatWrite].valid && issued_q[LatWrite].cls == 2'(bank);
+
     a_one_access :
-    assert property (!(read_req[bank] && write_req[bank]))
+    assert property (!(read_due && write_due))
     else $error("bank %0d read and written in one cycle", bank);
 
-    a_read_valid :
-    assert property (bank_req[bank] && !bank_we[bank] |->
-        slot.valid && slot.cls == 2'(bank) && bank_addr[bank] == slot.round)
-    else $error("bank %0d read without a slot of its class", bank);
+    for (genvar s = 0; s < Slices; s++) begin : g_slice
+      a_read_issue :
+      assert property (read_due && !slot.zero |->
+          store_req[bank][s] && !store_we[bank][s] && store_addr[bank][s] == slot.round)
+      else $error("slot of class %0d did not read slice %0d of its bank", bank, s);
 
-    a_read_issue :
-    assert property (slot.valid && slot.cls == 2'(bank) |-> bank_req[bank] && !bank_we[bank])
-    else $error("slot of class %0d did not read its bank", bank);
+      a_read_row :
+      assert property (store_req[bank][s] |-> int'(store_addr[bank][s]) < WindowRounds)
+      else $error("bank %0d slice %0d accesses row %0d", bank, s, store_addr[bank][s]);
 
-    a_write_timing :
-    assert property (bank_req[bank] && bank_we[bank] |-> issued_q[LatWrite].valid &&
-        issued_q[LatWrite].cls == 2'(bank) && bank_addr[bank] == issued_q[LatWrite].round)
-    else $error("bank %0d written without a slot issued %0d cycles before", bank, LatWrite);
+      a_write_timing :
+      assert property (store_req[bank][s] && store_we[bank][s] |-> write_due &&
+          store_addr[bank][s] == issued_q[LatWrite].round)
+      else $error("bank %0d written without a slot issued %0d cycles before", bank, LatWrite);
 
-    a_write_due :
-    assert property (issued_q[LatWrite].valid && issued_q[LatWrite].cls == 2'(bank) |->
-        bank_req[bank] && bank_we[bank])
-    else $error("slot of class %0d did not write its marginals back", bank);
+      a_write_due :
+      assert property (write_due |-> store_req[bank][s] && store_we[bank][s])
+      else $error("slot of class %0d did not write its marginals back", bank);
+
+      a_slices_agree :
+      assert property (store_req[bank][s] == store_req[bank][0] &&
+          store_we[bank][s] == store_we[bank][0] &&
+          (!store_req[bank][s] || store_addr[bank][s] == store_addr[bank][0]))
+      else $error("bank %0d slice %0d port differs from slice 0", bank, s);
+    end
   end
 
   // lanes
@@ -135,7 +148,7 @@ module sar_bpd_var_chk
     assign marginal = write_row[p*MarginalWidth+:MarginalWidth];
 
     a_marginal_range :
-    assert property (write_req != '0 |-> marginal >= -marginal_t'(MarginalMax))
+    assert property (issued_q[LatWrite].valid |-> marginal >= -marginal_t'(MarginalMax))
     else $error("lane %0d marginal %0d out of range", p, marginal);
 
     a_decision_sign :
