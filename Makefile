@@ -7,6 +7,7 @@ include dv/rfs/model/rfs_model.mk
 include dv/rfs/harness/rfs.mk
 include dv/rfs/system/rfs_system.mk
 include dv/bpd/model/bpd_model.mk
+include dv/bpd/harness/bpd.mk
 include dv/bpd/system/bpd_system.mk
 
 .DEFAULT_GOAL := all
@@ -32,14 +33,14 @@ build_sdc = $(or $($(1).sdc),syn/$(call build_top,$(1)).sdc)
 
 UNIT_BENCHES := $(sort $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
 TOP_TESTS ?= model-check top-test rfs-model-check rfs-top-test rfs-system-test \
-  bpd-model-check bpd-system-test
+  bpd-model-check bpd-top-test bpd-system-test
 
 .PHONY: all ci lint test elab synth coverage model-check no-unit-benches
 
 all: lint test elab
 
 # everything CI runs, one group after the other so that the heavy groups do not share the cores
-CI_GROUPS := "check-tools lint elab test" coverage formal formal-rfs mutants
+CI_GROUPS := "check-tools lint elab test" coverage formal formal-rfs formal-bpd mutants
 ci:
 	@status=0; for goals in $(CI_GROUPS); do \
 	  $(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target $$goals || status=1; \
@@ -115,7 +116,7 @@ gate-sim-sar_rfs:
 gate-test-sar_rfs:
 	$(call gate_test,dv/gate/rfs/harness.f,sar_rfs,$(RFS_GATE_NETLIST_FILE),$(RFS_GATE_DIR)/harness,$(RFS_HARNESS_CXX),$(RFS_CFLAGS),dv/tests/cases/rfs_gate.list)
 
-coverage: top-coverage rfs-coverage
+coverage: top-coverage rfs-coverage bpd-coverage
 
 model-check:
 	$(call checked,model self-test,$(MODEL_DIR)/test.log,$(MAKE) --no-print-directory model-test)

@@ -90,6 +90,9 @@ the transfers the testbench saw, so a fault shared by the model and the design c
   carry into window round 0. The carry is the decision M(c, 11) of the previous converged window
   of the run that is not final, and zero after a failed window, a final window and a closing
   record.
+* Start: the start cycle the model gives must be the first cycle from max(a + 1, e' + 8,
+  h' + 1) on in which CTRL.ENABLE is set, with a the cycle of the completing beat and e' and h'
+  the end and take cycles of the record before it.
 * Timing: with the model's start cycle s and the decoding parameters written before s, taken
   from the bench's own log of writes, the record must be valid in cycle s + nP + 3R + 10 when it
   converged in iteration n (n from leg, iteration, T0 and T), s + NP + 3R + 10 for cause legs,
@@ -182,9 +185,12 @@ start_write        9                          an observable mask write and a BUD
                                               completing in the cycle before, in and after
                                               the start cycle of a window, and two writes
                                               before a start
-enable             17                         ENABLE clear: four windows queued,
-                                              s_axis_tready low with the queue full, start on
-                                              ENABLE; a started window ends with ENABLE clear
+enable             17                         ENABLE clear with four windows queued and
+                                              s_axis_tready low, then five (three windows, a
+                                              closing record and a window of one round
+                                              declared by index 0 with the final-round flag),
+                                              the starts on ENABLE, and a started window that
+                                              ends with ENABLE clear
 budget             10                         BUDGET between the decisions of passes 3 and 4
                                               for a window with a carry: failed record, zero
                                               carry into the final window after it, then the
@@ -192,8 +198,9 @@ budget             10                         BUDGET between the decisions of pa
 sequence           11                         a skipped index after window 0, index 0
                                               breaking a run, a breaking beat with the
                                               final-round flag, a beat other than index 0
-                                              between runs, a break right after window 1, the
-                                              closing records and resync in each case
+                                              between runs, index 0 with the final-round flag
+                                              breaking a run, a break right after window 1,
+                                              the closing records and resync in each case
 resync             12                         beats of a run dropped after reset up to its
                                               final-round flag, a resync started between runs
 rewrite            13                         every decoding parameter, the strength table and
@@ -231,19 +238,30 @@ A target is printed as a line ``target NAME: measured M, limit L``, and a missed
 case. A figure that the specification gives no limit for is printed as ``target NAME: measured M,
 no limit given, reported``.
 
-============================ ================================================================ ======
-target                       measured as                                                      limit
-============================ ================================================================ ======
-pass_period_full_window      (v(k) - v(k - 1) - 88) / n for windows k queued behind the one   72
-                             before, with v the valid cycle (pass_period)
-LABEL_lost_rounds            beats not taken before the next one is due                       0
-LABEL_budget_failures        records with cause budget (p = 0.1% and 0.3%)                    0
-LABEL_latency_p99.9          99.9th percentile of h - a over the window records               2,300
-                             (p = 0.1%)
-LABEL_pass_period            (v - a - 83) / n for full windows that start in the cycle after  72
-                             their last beat
-LABEL_failed_fraction        failed records over all records                                  none
-============================ ================================================================ ======
+============================ ========================================================= ====== =======
+target                       measured as                                               limit  measured
+============================ ========================================================= ====== =======
+pass_period_full_window      (v(k) - v(k - 1) - 88) / n for windows k queued behind    72     72
+                             the one before, with v the valid cycle (pass_period)
+p0.1%_lost_rounds            beats not taken before the next one is due                0      0
+p0.1%_budget_failures        records with cause budget                                 0      0
+p0.1%_latency_p99.9          99.9th percentile of h - a over the window records        2,300  443
+p0.1%_pass_period            (v - a - 83) / n for full windows that start in the       72     72
+                             cycle after their last beat
+p0.1%_failed_fraction        failed records over all records                           none   0
+p0.3%_lost_rounds            as at 0.1%                                                0      0
+p0.3%_budget_failures        as at 0.1%                                                0      0
+p0.3%_latency_p99.9          as at 0.1%                                                none   2,891
+p0.3%_pass_period            as at 0.1%                                                72     72
+p0.3%_failed_fraction        as at 0.1%                                                none   0
+p1%_lost_rounds              as at 0.1%                                                0      0
+p1%_latency_p99.9            as at 0.1%                                                none   5,195
+p1%_pass_period              as at 0.1%                                                72     72
+p1%_failed_fraction          as at 0.1%                                                none   0.004
+============================ ========================================================= ====== =======
+
+The measured values are those of ``make BPD_SIM=verilator BPD_TYPES=0 bpd-top-perf``, in which
+the three streams of 13.8 million cycles each passed in 26 minutes with two jobs.
 
 Running
 =======
@@ -261,6 +279,11 @@ make bpd-coverage              the top-level list on a Verilator build of check 
 make bpd-top-dry               the list with a second copy of the model in place of the
                                design, C++ only
 ============================== ===========================================================
+
+Every case passes on both builds and both check types. With two jobs the list of one check type
+(about 240,000 cycles) takes 10 seconds on the Verilator build and 60 seconds on the simulator
+build, builds excluded. A Verilator build takes 3 to 7 minutes with two jobs, a simulator build
+under a minute.
 
 BPD_TYPES selects the check types (default ``0 1``), BPD_ONLY a regular expression of case
 names, BPD_ARGS words added to every case (``KEY=VALUE`` or a plusarg) and BPD_JOBS the cases
@@ -309,7 +332,8 @@ cp_beat_final_flag       a beat with the final-round flag taken
 cp_beat_wait             a beat waits on s_axis_tready
 cp_record_wait           a record waits on m_axis_tready
 cp_ring_full             the ring holds 36 rounds
-cp_queue_full            4 declared windows wait to start
+cp_queue_full            4 or more declared windows wait to start
+cp_queue_five            5 declared windows wait to start
 cp_record_last           a record with m_axis_tlast taken
 cp_write_in_start        a write completes in the start cycle of a window
 cp_write_before_start    a write completes in the cycle before a start
