@@ -18,6 +18,7 @@ FORMAL_PROOFS := \
   formal/seq/sar_seq.sby:cover
 
 include formal/rfs/rfs_formal.mk
+include formal/bpd/bpd_formal.mk
 
 formal_file = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))
@@ -31,13 +32,16 @@ formal_result = $(strip \
 
 FORMAL_TARGETS := $(foreach proof,$(FORMAL_PROOFS),formal-$(call formal_name,$(proof)))
 FORMAL_TARGETS_RFS := $(foreach proof,$(FORMAL_PROOFS_RFS),formal-$(call formal_name,$(proof)))
+FORMAL_TARGETS_BPD := $(foreach proof,$(FORMAL_PROOFS_BPD),formal-$(call formal_name,$(proof)))
 
-.PHONY: formal formal-sva formal-rfs formal-sva-rfs $(FORMAL_TARGETS) $(FORMAL_TARGETS_RFS)
+.PHONY: formal formal-sva formal-rfs formal-sva-rfs formal-bpd formal-sva-bpd $(FORMAL_TARGETS) \
+  $(FORMAL_TARGETS_RFS) $(FORMAL_TARGETS_BPD)
 
 # each block's proofs run as a group of their own, so that they do not share the cores and time
 # out for it
 formal: $(FORMAL_TARGETS) formal-sva
 formal-rfs: $(FORMAL_TARGETS_RFS) formal-sva-rfs
+formal-bpd: $(FORMAL_TARGETS_BPD) formal-sva-bpd
 
 # SymbiYosys exits 0 only on PASS, so a failed, undecided, timed-out or crashed run fails here
 define formal_rule
@@ -50,7 +54,7 @@ formal-$(call formal_name,$(1)):
 	@echo "  $(call formal_name,$(1)): $$$$(cut -d ' ' -f 3 $(FORMAL_BUILD)/$(call formal_name,$(1))/status) s"
 endef
 
-$(foreach proof,$(FORMAL_PROOFS) $(FORMAL_PROOFS_RFS),$(eval $(call formal_rule,$(proof))))
+$(foreach proof,$(FORMAL_PROOFS) $(FORMAL_PROOFS_RFS) $(FORMAL_PROOFS_BPD),$(eval $(call formal_rule,$(proof))))
 
 # the checker of the root-table proof properties on the unit testbench
 formal-sva:
@@ -61,3 +65,8 @@ formal-sva-rfs:
 	@$(MAKE) --no-print-directory rfs-top-test RFS_LABEL='formal sva rfs' \
 	  RFS_SIM_BUILD=$(FORMAL_BUILD)/sva_rfs \
 	  RFS_FILELISTS='-f rtl/sar_rfs.f -f rtl/sar_rfs_chk.f -f formal/rfs/props.f'
+
+# the decoder's proof properties as concurrent assertions on its top-level list
+formal-sva-bpd:
+	@$(MAKE) --no-print-directory bpd-top-test BPD_SIM_BUILD=$(FORMAL_BUILD)/sva_bpd \
+	  BPD_FILELISTS='-f rtl/sar_bpd.f -f rtl/sar_bpd_chk.f -f formal/bpd/props.f'

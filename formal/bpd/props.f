@@ -1,0 +1,3 @@
+formal/bpd/sar_bpd_ingest_props.sv
+formal/bpd/sar_bpd_check_node_props.sv
+formal/bpd/sar_bpd_props_bind.sv
