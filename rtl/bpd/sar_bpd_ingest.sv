@@ -120,8 +120,8 @@ module sar_bpd_ingest
   row_t                               carry_q;
   logic         [     RingRounds-1:0] head_pick;
   logic         [     RingRounds-1:0] started_pick;
-  row_t                               head_row;
-  row_t                               started_row;
+  (* keep = "true" *)logic         [          Lanes-1:0] head_row;
+  (* keep = "true" *)logic         [          Lanes-1:0] started_row;
   row_t                               det_bits_q;
 
   logic         [     StampWidth-1:0] now_q;
@@ -381,7 +381,8 @@ module sar_bpd_ingest
 
   // Detection rows. A request in the start cycle already reads the window that starts. The row
   // is read for both windows before the start is known, and the start picks between the two,
-  // because it comes late in the cycle.
+  // because it comes late in the cycle. The two rows are kept apart in synthesis, which would
+  // otherwise share one read behind the start.
   assign head_pick = ring_pick(queue_q[0].base, det.round);
   assign started_pick = ring_pick(started_base_q, det.round);
 
