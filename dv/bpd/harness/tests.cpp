@@ -865,6 +865,10 @@ void test_reset_mid_stream(Bench& b) {
       },
       100000, busy ? "a window decoding" : "a record waiting with a window queued");
 
+  b.run(5);
+  if (!busy) {
+    b.expect(b.next() && b.next()->valid_cycle < b.now(), "no record waiting before the reset");
+  }
   const uint64_t first = b.now() + low;
   const size_t beats = b.beat_cycles.size();
   const size_t records = b.taken.size();
@@ -959,6 +963,25 @@ void test_stream(Bench& b) {
   b.check_registers("end");
 }
 
+// counters and latencies past 2^16: beats dropped while resyncing, then a run
+
+void test_long_count(Bench& b) {
+  const int dropped = static_cast<int>(b.test.integer("dropped", 70000));
+  uint64_t at = b.now() + 10;
+  at = b.send(std::vector<Row>(static_cast<size_t>(dropped)), 57, false, at, 1);
+  b.run_until([&] { return b.source.idle(); }, 4 * static_cast<uint64_t>(dropped),
+              "the dropped beats");
+  b.check_registers("after the dropped beats");
+
+  bpd::Sampler sampler(b.rng.next());
+  auto rows = bpd::measurements(kCheckType, sampler.sample(40, bpd::ErrorRates::uniform(0.003)));
+  b.send(rows, 0, true, b.now() + 10, period_of(b, 60));
+  b.drain(kDrainLimit, "the run");
+  b.expect(static_cast<int>(b.taken.size()) == windows_of(39),
+           std::to_string(b.taken.size()) + " records");
+  b.check_registers("end");
+}
+
 Register registers("registers", test_registers);
 Register counters("counters", test_counters);
 Register single_errors("single_errors", test_single_errors);
@@ -976,6 +999,7 @@ Register rewrite("rewrite", test_rewrite);
 Register ring_full("ring_full", test_ring_full);
 Register reset_mid_stream("reset_mid_stream", test_reset_mid_stream);
 Register stream("stream", test_stream);
+Register long_count("long_count", test_long_count);
 
 }  // namespace
 }  // namespace bpd_top
