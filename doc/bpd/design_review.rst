@@ -29,7 +29,8 @@ last column names the test or run that covers each row. Top tests are cases of
      - The next window starts only 8 cycles after the end cycle, when no slot of the ended window
        is left in the pipeline. Iteration 0 uses zero check messages and never reads the check
        store, and every accumulator row opens with its detection bit at its first contribution.
-     - TESTS_B1
+     - top test *queue_behind* (a final window queued behind a window that converges late and
+       behind one ended by the budget, against the model and the independent check)
    * - B2
      - The variable store is read and written in every cycle of back-to-back passes. A single-port
        macro serves one access, so a pass takes about 144 cycles and 80 iterations need 11,520
@@ -37,7 +38,8 @@ last column names the test or run that covers each row. Top tests are cases of
      - high
      - The variable store has three single-port banks, one per variable class. A slot reads the
        bank of its class and writes it back four cycles later, when the read goes to another bank.
-     - TESTS_B2
+     - top test *pass_period* (the exact record cycles give 72 cycles a pass); ``synth-sar_bpd_x``
+       and ``synth-sar_bpd_z`` with the stores on macros
    * - B3
      - Only tables had shadow copies. Software writes T0 = 16 while a window is at iteration 20 of
        leg 0, so an equality test never ends the leg and the window runs into the budget, and a
@@ -46,7 +48,8 @@ last column names the test or run that covers each row. Top tests are cases of
      - high
      - Every decoding parameter has a shadow register, and a window takes all of them together at
        its start. A write completed in the start cycle waits for the next start.
-     - TESTS_B3
+     - top tests *start_write* (writes in the start cycle and the cycles around it) and *rewrite*
+       (register and table rewrites while rounds stream)
    * - B4
      - Leg 0 of 32 iterations alone takes 2,304 cycles, so any window that needs a relay leg misses
        the 2,300-cycle latency target, and 80 iterations at 84 cycles run past the 6,400-cycle
@@ -55,4 +58,4 @@ last column names the test or run that covers each row. Top tests are cases of
      - Defaults T0 = 16, T = 8 and LEGS = 8 (72 iterations, the last decision 5,192 cycles after
        the start of a full window). A pass of a full window is issued every 72 cycles, and fill,
        drain and commit cost 11 cycles per window.
-     - TESTS_B4
+     - perf tests *stream* at 0.1% and 0.3% with the defaults (``bpd-top-perf``)

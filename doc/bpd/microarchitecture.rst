@@ -15,7 +15,7 @@ Units
 unit           job
 ============== ==========================================================================
 sar_bpd_ingest AXI4-Stream slave, run and sequence checks, detection events, ring of 36
-               rounds, window queue of 4, detection rows of the started window with the carry
+               rounds, window queue of 5, detection rows of the started window with the carry
 sar_bpd_seq    window start, pass and slot issue, iteration and leg counters, decisions,
                budget, drain
 sar_bpd_check  check store, check-to-variable messages, min-sum accumulation, detector parity
