@@ -65,8 +65,11 @@ Check store
 
 Each detector keeps a compressed state: the smallest and second-smallest magnitudes of its
 incoming messages, the edge of the smallest, the xor of its detection bit and every incoming sign,
-and the eight incoming signs. The store holds one row of 72 states per window round, in one
-single-port RAM behind the RAM wrapper. In the left slot of round t the unit reads row t, in the
+and the eight incoming signs. The magnitudes are stored already normalized with the active alpha.
+The store holds one row of 72 states per window round in three single-port RAMs behind the RAM
+wrapper, one for each group of 24 positions. Each has its own copy of the address and control
+registers, which are set one cycle ahead from the known slot order, so that no register drives the
+macros of the whole row. In the left slot of round t the unit reads row t, in the
 right slot row t + 1, and in the measurement slot it writes row t - 2, whose new state was
 completed in the cycle before. Row t of the next pass is read after its write because the pass
 period is at least 18 cycles.
@@ -85,7 +88,9 @@ Variable store
 --------------
 
 The variable store keeps the marginal of every variable for the memory term. It has three banks,
-one per class, of 24 rows of 72 marginals, each a single-port RAM behind the RAM wrapper. A slot
+one per class, of 24 rows of 72 marginals. Each bank is two single-port RAMs behind the RAM
+wrapper, for 36 lanes each, with their own address registers set one cycle ahead. Iteration 0 does
+not read the store. A slot
 reads its row from the bank of its class in its issue cycle, and the lanes write the new marginal
 back into the same bank four cycles later. The read of that cycle belongs to the class s + 1 modulo
 3, so a read and a write never meet in one bank.
