@@ -114,7 +114,7 @@ def read_run(out_dir, macro_patterns):
         match = re.match(r"Note: \[FLOW-040\] [^;]*; (.*?)(, by an estimate.*)?$", line)
         if match:
             estimate = match.group(1)
-        match = re.match(r"Note: \[FLOW-046\] the latest path runs from (\S+) to (\S+?),", line)
+        match = re.match(r"Note: \[FLOW-046\] the latest path runs from (\S+) to (\S+?)[,;]", line)
         if match:
             latest = match.groups()
     if estimate is None:
