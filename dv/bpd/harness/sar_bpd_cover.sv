@@ -61,6 +61,7 @@ module sar_bpd_cover (
   logic [3:0] legs_stored;
   logic [31:0] flags;
   logic beat_taken_before;
+  logic record_waiting_before;
 
   // Power-up values are random, so the reset points wait for one edge before they look back.
   logic primed = 1'b0;
@@ -82,6 +83,7 @@ module sar_bpd_cover (
     primed <= 1'b1;
     flags <= sar_bpd_cover_flags();
     beat_taken_before <= rst_n && beat_taken;
+    record_waiting_before <= primed && rst_n && m_axis_tvalid;
     if (!rst_n) begin
       legs_stored <= LegsReset;
     end else if (apb_write && paddr[11:2] == RegIter[11:2] && pstrb[2]) begin
@@ -209,7 +211,7 @@ module sar_bpd_cover (
 
   // reset, sampled whatever rst_n is
   cp_reset_record_waiting :
-  cover property (disable iff (1'b0) primed && !rst_n && $past(rst_n && m_axis_tvalid));
+  cover property (disable iff (1'b0) !rst_n && record_waiting_before);
   cp_beat_after_reset :
   cover property (disable iff (1'b0) rst_n && beat_taken && $past(!rst_n));
   cp_apb_after_reset :
