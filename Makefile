@@ -40,7 +40,8 @@ TOP_TESTS ?= model-check top-test rfs-model-check rfs-top-test rfs-system-test \
 all: lint test elab
 
 # everything CI runs, one group after the other so that the heavy groups do not share the cores
-CI_GROUPS := "check-tools lint elab test" coverage formal formal-rfs formal-bpd mutants
+CI_GROUPS := "check-tools lint elab test" coverage formal formal-rfs formal-bpd \
+  "mutants-ufd mutants-rfs" mutants-bpd
 ci:
 	@status=0; for goals in $(CI_GROUPS); do \
 	  $(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target $$goals || status=1; \

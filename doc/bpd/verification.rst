@@ -215,6 +215,8 @@ reset_mid_stream   15    reset_low=3          reset with a window decoding, a be
 reset_mid_stream   16    reset_low=1          reset with a record waiting and a window queued,
                          state=record         a beat of index 0 in the first cycle after reset
                          first_index=0        starting a run
+long_count         18                         70,000 beats dropped while resyncing, which take
+                                              CNT_BEATS past 2^16, then a run
 ================== ===== ==================== ===============================================
 
 The long cases of ``dv/tests/cases/bpd_perf.list`` each send one run of 24,012 rounds (2,000
@@ -281,8 +283,8 @@ make bpd-top-dry               the list with a second copy of the model in place
 ============================== ===========================================================
 
 Every case passes on both builds and both check types. With two jobs the list of one check type
-(about 240,000 cycles) takes 10 seconds on the Verilator build and 60 seconds on the simulator
-build, builds excluded. A Verilator build takes 3 to 7 minutes with two jobs, a simulator build
+(about 335,000 cycles) takes about 15 seconds on the Verilator build and 100 seconds on the
+simulator build, builds excluded. A Verilator build takes 3 to 7 minutes with two jobs, a simulator build
 under a minute.
 
 BPD_TYPES selects the check types (default ``0 1``), BPD_ONLY a regular expression of case
@@ -301,6 +303,21 @@ branches are counted in the block's own RTL only, the files rtl/bpd/sar_bpd*.sv 
 checkers, their bind files and the RAM wrapper. Lines and branches must each reach 90%, and every
 cover point must be hit at least once. The cover points are split off before the line report,
 and the run prints ``cover points: N of M hit`` with the points not hit.
+
+========================== ======================== ========
+measure                    result                   target
+========================== ======================== ========
+lines                      943 of 944 (99.9%)       90%
+branches                   454 of 456 (99.6%)       90%
+cover points               53 of 53 hit             all
+========================== ======================== ========
+
+The run took 14 minutes with two jobs, most of it the build. The line not hit and one of the two
+branches are in sar_bpd_csr_counter.sv (lines 35 and 36), and the other branch is in
+sar_bpd_ingest.sv (line 400). The verification reads no RTL body, so their purpose is not checked
+here. Two behaviours of the specification that no case reaches are the saturation of a counter at
+0xFFFFFFFF, which needs 2^32 events, and a run that continues from index 0xFFFFFFFF to 0, which
+needs 2^32 rounds.
 
 Cover points
 ------------

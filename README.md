@@ -1,11 +1,12 @@
 # Sarissa IP
 
-This repository holds two blocks of the Sarissa IP family for the real-time decoding ASIC of a
+This repository holds three blocks of the Sarissa IP family for the real-time decoding ASIC of a
 superconducting quantum processor, each usable alone with its own top, file lists, documents
-and tests: the decoder Sarissa-UFD (top `sar_ufd`, documents in `doc/`) and the readout
-and feedback sequencer Sarissa-RFS (top `sar_rfs`, documents in `doc/rfs/`). `make ci` runs the
-checks of both, and `.ci/run` installs what they need and calls it. Which tool runs each step, and
-their versions, are in `tools/README.rst`.
+and tests: the decoder Sarissa-UFD (top `sar_ufd`, documents in `doc/`), the readout
+and feedback sequencer Sarissa-RFS (top `sar_rfs`, documents in `doc/rfs/`) and the
+belief-propagation decoder Sarissa-BPD (top `sar_bpd`, documents in `doc/bpd/`). `make ci` runs the
+checks of all three, and `.ci/run` installs what they need and calls it. Which tool runs each step,
+and their versions, are in `tools/README.rst`.
 
 # Sarissa-UFD
 
@@ -329,3 +330,110 @@ weakness found by reasoning.
   exact leaves out the states within 2^16 cycles of that wrap.
 - The system test uses a phenomenological error model without hook errors, and its final data
   round has no measurement error. In the other basis the run is ended by a final check round.
+
+# Sarissa-BPD
+
+Sarissa-BPD is a streaming belief-propagation decoder for one check type of the [[144,12,12]]
+bivariate bicycle code, written in SystemVerilog for ASAP7 at 575 MHz. It takes one round of 72
+check measurements per AXI4-Stream beat, decodes sliding windows of 24 rounds with normalized
+min-sum on a flooding schedule, memory strengths and relay legs, and sends the correction of the
+oldest 12 rounds of each window as a 256-bit record with a 144-bit data-qubit flip mask and 12
+observable parities. Every window ends within a programmable cycle budget. The check type is the
+parameter `CheckType` of `sar_bpd`, and a logical qubit uses one instance of each type. Its build
+holds no unit of the other blocks, only the RAM wrapper.
+
+```
+ s_axis --> sar_bpd_ingest --detectors--> sar_bpd_check <--c2v / v2c--> sar_bpd_var
+               ^     |  (ring of 36 rounds)      |  (check store)          |  (variable store)
+         carry |     v                           v                         v
+               +-- sar_bpd_commit <--decisions-- sar_bpd_seq (windows, passes, legs, budget)
+                     |
+ m_axis <------------+                   APB <--> sar_bpd_csr
+```
+
+## Features
+
+- The code's check matrices H_X = [A | B] and H_Z = [B^T | A^T] on the 12 x 6 torus, generated
+  from coordinates, with the six data-edge classes as fixed permutations of 72 lanes.
+- Spacetime windows of 24 rounds (1 to 24 for a final window) with data and measurement variables,
+  13,752 edges in a full window, commit of 12 rounds, carried detectors, final windows, closing
+  records on sequence errors, resync.
+- Normalized min-sum with 6-bit messages and 10-bit marginals, compressed check states in a check
+  store, 72 variable lanes with the memory term, marginals in three store banks that a read and a
+  write never share, a full-window pass issued every 72 cycles.
+- Relay legs (defaults T0 = 16, T = 8, LEGS = 8) with memory strengths from a 16-entry table picked
+  by a hash of position, class, round and leg, convergence tested in the same pass.
+- Programmable budget (default 6,400 cycles), failed records with a cause for legs, budget and
+  sequence errors.
+- APB4 registers with shadow copies of every decoding parameter taken at a window start, 12
+  observable masks, saturating counters, histograms of iterations and latency, an interrupt; C
+  header in `sw/sar_bpd_regs.h`.
+
+The documents are in `doc/bpd/`: the specification, the interface (ports, beat, record, registers
+and where requests meet), the microarchitecture, the verification plan, the formal proofs, the
+mutants and the design review.
+
+## Running
+
+`make ci` runs the decoder's checks with those of the other blocks. Its own targets are
+`lint-sar_bpd_x` and `lint-sar_bpd_z` (the two check types), `elab-sar_bpd_x`, `elab-sar_bpd_z`,
+`unit-bpd_code` (the code's properties from the package), `bpd-model-check` (the model's
+self-test), `bpd-top-test` (the top-level list against the model on both check types),
+`bpd-system-test` (a decoder of each type in a memory experiment), `bpd-coverage`, `formal-bpd`
+(the proofs, and their properties on the top-level list) and `mutants-bpd`. Outside CI,
+`make bpd-top-perf BPD_SIM=verilator` runs the 2,000-window performance list, and
+`make synth-sar_bpd_x synth-sar_bpd_z` synthesizes both check types.
+
+## Measured results
+
+The performance figures were measured with Verilator on the X-type decoder before the timing
+changes of commit d878300, which keep the cycle, beat and record counts of every top-level case.
+The synthesis figures are of the final RTL.
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| pass period of a full window | 72 cycles | 72 cycles | `bpd-top-test` (pass_period) |
+| fill, drain and commit per window, last beat to record valid less the passes | 11 cycles | 40 cycles | `bpd-top-test` (exact record cycles) |
+| windows at 0.1% with no lost round and no budget failure | 2,000 of 2,000 | 2,000 | `bpd-top-perf` |
+| windows at 0.3% with no lost round and no budget failure | 2,000 of 2,000 | 2,000 | `bpd-top-perf` |
+| failed windows at 0.1% with the default legs | 0 of 2,000 | 0 | `bpd-top-perf` |
+| failed fraction at 0.3% and at 1% | 0 and 0.004 | reported | `bpd-top-perf` |
+| 99.9th-percentile latency at 0.1%, last round beat to record beat | 443 cycles | 2,300 cycles | `bpd-top-perf` |
+| 99.9th-percentile latency at 0.3% and at 1% | 2,891 and 5,195 cycles | none | `bpd-top-perf` |
+| windows at 1% matching the model or flagged failed | 2,000 of 2,000 | all | `bpd-top-perf` |
+| logical outcomes of the memory experiments against the sampled errors | 5 of 5 runs | all | `bpd-system-test` |
+| line and branch coverage of the decoder's RTL by the top-level list, X type | lines 100% (944 of 944), branches 99.8% (455 of 456) | 90% | `bpd-coverage` |
+| test-plan cover points hit | 53 of 53 | all | `bpd-coverage` |
+| mutants killed | 28 killed, 2 waived | all killed or proved equal, at most 2 waived | `mutants-bpd` |
+| worst setup slack in synthesis, slow corner, ideal clock before buffering, X type | +56.2 ps (`u_check` detection request to the `u_ingest` ring read) | 0 ps or more | `synth-sar_bpd_x` |
+| worst setup slack, the same, Z type | +137.8 ps (penable to prdata) | 0 ps or more | `synth-sar_bpd_z` |
+| failing endpoints in synthesis, X and Z | 0, 0 | 0 | `synth-sar_bpd_x`, `synth-sar_bpd_z` |
+| layout estimate of synthesis, X and Z | met by 14 ps and 2 ps | met | `synth-sar_bpd_x`, `synth-sar_bpd_z` |
+| cells and area, X type | 162,173 cells (27,425 registers), 32,236 um2 with 135 SRAM macros (10,158 um2) | none | `synth-sar_bpd_x` |
+
+## Known issues
+
+Each line is a check that fails or was not run, a missed target, a feature not yet built, or a
+weakness found by reasoning.
+
+- The decoder has not been laid out, its netlists have not been proved equal to the RTL, and no
+  gate-level simulation was run. Its synthesis keeps no units.
+- The layout estimate of synthesis meets the clock by only a few picoseconds in both check types,
+  and the paths from the check unit's detection request and the sequencer's start into the ingest
+  ring read moved by tens of picoseconds between runs of unrelated edits.
+- The store slices keep their copies of the address registers apart with synthesis attributes,
+  which have not been checked by an equivalence proof.
+- Mutants b19 and b27 are waived with a reason each and were not proved equal with a miter.
+- The performance list ran on the X-type decoder only and was not run again on the final RTL.
+- The model can tell the STATUS bits RESYNC, RUN, BUSY and PENDING exactly only from four cycles
+  after the event that last changed them, so the testbench compares them only then.
+- Counter and histogram saturation at 0xFFFFFFFF is not reached in simulation; counts past 2^16
+  are reached by the top test long_count.
+- The whole `.ci/run` is expected to take longer than half an hour with the decoder's coverage,
+  proofs and mutants. A run on a clean clone of commit 32814cc, with other jobs sharing the cores,
+  took 36 minutes to reach the sequencer's proofs, and there four proofs of `sar_uf` that take about
+  180 s on a quiet machine ran into their 300 s time-out. The decoder's mutants run as a CI group of
+  their own, after those of the other blocks, and that run did not reach them.
+- Coverage of the decoder is measured on the X-type build only.
+- The top-level harnesses of the three blocks repeat their case-runner main and parts of their
+  benches, which could move into `dv/common`.
