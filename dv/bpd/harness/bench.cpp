@@ -303,9 +303,9 @@ void Bench::compare(const Inputs& in, const Outputs& seen) {
     }
   }
 
-  // irq moves only in the few cycles after a transfer, and the model's counter state costs
-  // more to read the longer a stream runs without a write
-  if (cycle_ <= last_transfer_ + 4) want_irq_ = model.irq(cycle_);
+  // Read the model's irq only in the few cycles after a transfer and with an enable set, because
+  // its counter state costs more to read the longer a stream runs without a write.
+  if (cycle_ <= last_transfer_ + 4) want_irq_ = irq_enable_ != 0 && model.irq(cycle_);
   if (seen.irq != want_irq_) {
     bool error = false;
     throw Failure(at + "irq expected " + number(want_irq_) + ", seen " + number(seen.irq) +
@@ -374,6 +374,7 @@ void Bench::step() {
     if (in.psel && in.penable && seen.pready && in.pwrite) {
       model.apb_write(cycle_, in.paddr, in.pwdata, in.pstrb);
       shadow_log_.emplace_back(cycle_, model.shadow());
+      if ((in.paddr & 0xFFC) == kRegIrqEnable && (in.pstrb & 1)) irq_enable_ = in.pwdata & 0xF;
       write_cycles.push_back(cycle_);
       if ((in.paddr & 0xFFC) == kRegCtrl) {
         uint32_t old = ctrl_log.empty() ? kCtrlEnable : ctrl_log.back().second;
@@ -411,6 +412,7 @@ void Bench::step() {
     runs_.clear();
     ingest_ = kResync;
     previous_.reset();
+    irq_enable_ = 0;
     ctrl_log.clear();
     counted_from = cycle_ + 1;
   }
@@ -881,7 +883,7 @@ class ModelDut : public Dut {
         out.m_last = next_->record.last;
       }
       bool error = false;
-      if (cycle_ <= changed_ + 4) irq_ = model_.irq(cycle_);
+      if (cycle_ <= changed_ + 4) irq_ = enable_ != 0 && model_.irq(cycle_);
       out.irq = irq_;
       out.pready = true;
       if (in.psel && in.penable) {
@@ -902,9 +904,11 @@ class ModelDut : public Dut {
       model_.reset();
       stale_ = true;
       changed_ = cycle_;
+      enable_ = 0;
     } else {
       if (in_.psel && in_.penable && in_.pwrite) {
         model_.apb_write(cycle_, in_.paddr, in_.pwdata, in_.pstrb);
+        if ((in_.paddr & 0xFFC) == kRegIrqEnable && (in_.pstrb & 1)) enable_ = in_.pwdata & 0xF;
         stale_ = true;
       }
       if (in_.s_valid && out_.s_ready) {
@@ -929,6 +933,7 @@ class ModelDut : public Dut {
   std::optional<bpd::Expected> next_;
   bool stale_ = true;
   bool irq_ = false;
+  uint32_t enable_ = 0;
   uint64_t changed_ = 0;
   uint64_t cycle_ = 0;
 };

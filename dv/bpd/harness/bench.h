@@ -299,6 +299,7 @@ class Bench {
   bool stale_ = true;
   bool was_valid_ = false;
   bool want_irq_ = false;
+  uint32_t irq_enable_ = 0;
   uint64_t last_transfer_ = 0;
   uint64_t valid_from_ = 0;
   Inputs last_in_;
