@@ -40,12 +40,14 @@ free.valid     once for each window in progress, one or more cycles after its st
 free.count     the rounds the window commits: 12, R for a final window, and the rounds that a
                closing record reports
 free.carry     free
-det.req,       free
+det.req,       free, but never in a start cycle
 det.round
 ============== ===============================================================================
 
 The commit unit frees the rounds one cycle after the end cycle, and the next window starts 8 or
-more cycles after it, so the contract covers the block.
+more cycles after it, so the contract covers the block. The check unit makes its first request of
+a window four cycles after the start and its last one before the next start, and
+sar_bpd_ingest_chk asserts that no request comes in a start cycle.
 
 Model
 -----
@@ -84,8 +86,8 @@ f_window_head       the head is the oldest declared window that has not started,
                     round held (after the committed rounds of a window in progress) as its base
 f_free_held         a free never releases more rounds than are held
 f_det_watched       a request for the window round of the watched round, in the window in
-                    progress or in its start cycle, returns the detection bits of the watched
-                    round in the next cycle, xored with the carry in window round 0
+                    progress, returns the detection bits of the watched round two cycles
+                    later, xored with the carry in window round 0
 f_window_round      while the watched round lies in the window that a request reads, its round
                     index is the first round of that window plus its window round
 f_freed_in_window   the free that releases the watched round is that of a window which holds it
@@ -122,6 +124,8 @@ f_started         while a window is in progress the unit reads from the oldest e
                   carry taken at its start
 f_watched_held    fewer rounds are ahead of the watched round than are held
 f_watched_entry   the ring entry of the watched round holds its detection bits
+f_det_pending     in the cycle after a request for the watched round, the unit reads with its
+                  registered pick the row and carry that f_det_watched expects
 f_run_round,      a queued window, the open run and the window in progress that hold the
 f_queue_round,    watched round hold it at the place its index gives
 f_current_round
@@ -138,7 +142,7 @@ prove_count   f_stored, f_held, f_queued, f_ready, f_win_valid, f_free_held, f_r
               f_run, f_run_shape, f_tail, f_write, f_now, f_carry, f_current, f_queue_chain,
               f_watched_held
 prove_queue   f_queue_entry, f_window_head, f_started
-prove_read    f_watched_entry, f_det_watched
+prove_read    f_watched_entry, f_det_pending, f_det_watched
 prove_round   f_run_round, f_queue_round
 prove_window  f_window_round, f_current_round, f_freed_in_window (it also takes prove_round)
 ============= ================================================================================

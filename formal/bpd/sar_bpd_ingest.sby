@@ -36,11 +36,11 @@ cover_full: smtbmc yices
 ~full: read_slang -D FORMAL --top sar_bpd_ingest_formal -f sar_bpd_ingest_formal.f
 full: read_slang -D FORMAL --top sar_bpd_ingest_formal -G GUIDED=1 -f sar_bpd_ingest_formal.f
 prep -top sar_bpd_ingest_formal
-count: chformal -assert -remove */*f_queue_entry */f_window_head */f_started */f_watched_entry */f_det_watched */f_window_round */f_run_round */f_current_round */*f_queue_round */f_freed_in_window
-queue: chformal -assert -remove */f_watched_entry */f_det_watched */f_window_round */f_run_round */f_current_round */*f_queue_round */f_freed_in_window
+count: chformal -assert -remove */*f_queue_entry */f_window_head */f_started */f_watched_entry */f_det_pending */f_det_watched */f_window_round */f_run_round */f_current_round */*f_queue_round */f_freed_in_window
+queue: chformal -assert -remove */f_watched_entry */f_det_pending */f_det_watched */f_window_round */f_run_round */f_current_round */*f_queue_round */f_freed_in_window
 read: chformal -assert -remove */f_window_round */f_run_round */f_current_round */*f_queue_round */f_freed_in_window
-round: chformal -assert -remove */f_watched_entry */f_det_watched */f_window_round */f_current_round */f_freed_in_window
-window: chformal -assert -remove */f_watched_entry */f_det_watched
+round: chformal -assert -remove */f_watched_entry */f_det_pending */f_det_watched */f_window_round */f_current_round */f_freed_in_window
+window: chformal -assert -remove */f_watched_entry */f_det_pending */f_det_watched
 cover: chformal -assert -remove
 full: chformal -assert -remove
 full: chformal -cover -remove */c_queue_full */c_watched_read */c_carry_read

@@ -268,7 +268,7 @@ module sar_bpd_ingest_formal
   assign free.valid = rst_n && pick_free && current_valid_q;
   assign free.count = round_t'(current_commit);
   assign free.carry = pick_carry;
-  assign det.req = pick_det_req;
+  assign det.req = pick_det_req && !win.start;
   assign det.round = pick_det_round;
 
   always_ff @(posedge clk) begin
@@ -291,14 +291,14 @@ module sar_bpd_ingest_formal
     end
   end
 
-  // window that a detection request reads, the starting one in its start cycle
+  // window that a detection request reads; no request comes in a start cycle
   logic reading;
   declared_t reading_window;
   row_t reading_carry;
 
-  assign reading = win.start || current_valid_q;
-  assign reading_window = win.start ? declared_q[0] : current_q;
-  assign reading_carry = win.start ? carry_q : current_carry_q;
+  assign reading = current_valid_q;
+  assign reading_window = current_q;
+  assign reading_carry = current_carry_q;
 
   // watched round, chosen freely among those stored, and the rounds held ahead of it
   logic watch;
@@ -332,11 +332,13 @@ module sar_bpd_ingest_formal
     end
   end
 
-  // a request for the watched round at its window round, answered in the next cycle
+  // a request for the watched round at its window round, answered two cycles later
   logic in_window;
   logic asked;
   logic asked_q;
+  logic answered_q;
   row_t answer_q;
+  row_t answered_bits_q;
 
   assign in_window = watched_q && reading && ahead_q < ring_ptr_t'(reading_window.rounds);
   assign asked = in_window && det.req && ring_ptr_t'(det.round) == ahead_q;
@@ -344,11 +346,16 @@ module sar_bpd_ingest_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       asked_q <= 1'b0;
+      answered_q <= 1'b0;
     end else begin
       asked_q <= asked;
+      answered_q <= asked_q;
     end
     if (asked) begin
       answer_q <= watched_bits_q ^ ((ahead_q == '0) ? reading_carry : '0);
+    end
+    if (asked_q) begin
+      answered_bits_q <= answer_q;
     end
   end
 
@@ -364,7 +371,11 @@ module sar_bpd_ingest_formal
       f_win_valid : assert (win.valid == (queued_q != '0));
       f_window_head : assert (!win.valid || win.window == placed(declared_q[0], oldest_q));
       f_free_held : assert (!free.valid || freed <= held_q);
-      f_det_watched : assert (!asked_q || det.bits == answer_q);
+      f_det_pending :
+      assert (!asked_q || (u_dut.read_q &&
+                           (u_dut.started_row ^ (u_dut.read_carry_q ? u_dut.started_carry_q : '0)) ==
+                           answer_q));
+      f_det_watched : assert (!answered_q || det.bits == answered_bits_q);
       f_window_round :
       assert (!in_window || watched_index_q == reading_window.first + index_t'(ahead_q));
       f_freed_in_window : assert (!leaves || ahead_q < ring_ptr_t'(current_q.rounds));

@@ -201,7 +201,7 @@ module sar_bpd_ingest_props
     end
   end
 
-  // detection bits of the window that a request reads, the starting one in its start cycle
+  // detection bits of the window that a request reads; no request comes in a start cycle
   logic reading;
   window_t reading_window;
   row_t reading_carry;
@@ -209,9 +209,9 @@ module sar_bpd_ingest_props
   row_t answer;
   logic rounds_in_order;
 
-  assign reading = win_start || current_valid_q;
-  assign reading_window = win_start ? queue_q[0] : current_q;
-  assign reading_carry = win_start ? carry_q : current_carry_q;
+  assign reading = current_valid_q;
+  assign reading_window = current_q;
+  assign reading_carry = current_carry_q;
   assign asked = reading && det_req && int'(det_round) < int'(reading_window.rounds) &&
       int'(det_round) < held_q;
   assign answer = held_bits_q[RingWidth'(det_round)] ^ ((det_round == '0) ? reading_carry : '0);
@@ -269,8 +269,12 @@ module sar_bpd_ingest_props
   else $error("window at round %0d starts on other rounds", queue_q[0].first);
 
   a_det_bits :
-  assert property (asked |=> det_bits == $past(answer))
-  else $error("window round %0d read as %h", $past(det_round), det_bits);
+  assert property (asked |-> ##2 det_bits == $past(answer, 2))
+  else $error("window round %0d read as %h", $past(det_round, 2), det_bits);
+
+  a_det_start :
+  assert property (det_req |-> !win_start)
+  else $error("window round %0d requested in a start cycle", det_round);
 
   a_free_window :
   assert property (free_valid |-> free_committed)

@@ -80,7 +80,7 @@ module sar_bpd_check
   end
 
   assign message_slot = delay_q[0];
-  assign ahead_slot   = delay_q[LatV2c-3];
+  assign ahead_slot   = delay_q[LatV2c-4];
   assign request_slot = delay_q[LatV2c-2];
   assign arrive_slot  = delay_q[LatV2c-1];
   assign finish_slot  = delay_q[LatRowDone-1];
@@ -235,8 +235,9 @@ module sar_bpd_check
   assign c2v.slot = delay_q[LatC2v-1];
   assign c2v.msg  = msg_q;
 
-  // Detection bits of the row that the next cycle opens. The request is decoded a cycle ahead, so
-  // that ingest reads its ring from registers.
+  // Detection bits of the row that opens two cycles after the request. Ingest picks the ring
+  // entry in the request cycle and reads it in the next, so that the pick and the row read sit in
+  // cycles of their own.
   logic det_req_q;
   logic [RoundWidth-1:0] det_round_q;
 

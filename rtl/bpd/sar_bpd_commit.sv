@@ -40,6 +40,7 @@ module sar_bpd_commit
   logic [IterWidth-1:0] stage_iter_q;
   logic [GlobalIterWidth-1:0] stage_global_q;
   logic [StampWidth-1:0] stage_age_q;
+  logic [StampWidth-1:0] load_age_q;
   logic [HalfStamp:0] age_low_q;
   logic [HalfStamp-1:0] now_high_q;
   logic [HalfStamp-1:0] stamp_high_q;
@@ -85,7 +86,8 @@ module sar_bpd_commit
   end
 
   // The descriptor is held from the start, so the age is taken in every cycle, free of the end
-  // decision, and split over two cycles at half width. stage_age_q lags now by two cycles.
+  // decision, and split over two cycles at half width. stage_age_q lags now by two cycles, and
+  // load_age_q, a cycle later, is moved on by four to the age of the cycle after it.
   always_ff @(posedge clk) begin
     age_low_q <= {1'b0, free.now[HalfStamp-1:0]} - {1'b0, window_end.window.stamp[HalfStamp-1:0]};
     now_high_q <= free.now[StampWidth-1:HalfStamp];
@@ -93,6 +95,7 @@ module sar_bpd_commit
     stage_age_q <= {
       now_high_q - stamp_high_q - HalfStamp'(age_low_q[HalfStamp]), age_low_q[HalfStamp-1:0]
     };
+    load_age_q <= stage_age_q + 32'd4;
   end
 
   // freed rounds and carry
@@ -142,10 +145,12 @@ module sar_bpd_commit
   end
 
   // The latency is kept as a running age, so the handshake only copies it. The age loaded in
-  // the cycle after the end is that of the cycle before the end, and is valid with the record.
+  // the cycle after the end is valid with the record. The budget keeps the window's descriptor
+  // for more than the three cycles that load_age_q looks back, and a closing record has no
+  // latency.
   always_ff @(posedge clk) begin
     if (stage_valid_q) begin
-      record_age_q <= stage_age_q + 32'd3;
+      record_age_q <= load_age_q;
     end else begin
       record_age_q <= record_age_q + 1'b1;
     end

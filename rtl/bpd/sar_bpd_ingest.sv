@@ -118,10 +118,10 @@ module sar_bpd_ingest
   ring_ptr_t                          started_base_q;
   row_t                               started_carry_q;
   row_t                               carry_q;
-  logic         [     RingRounds-1:0] head_pick;
-  logic         [     RingRounds-1:0] started_pick;
-  (* keep = "true" *)logic         [          Lanes-1:0] head_row;
-  (* keep = "true" *)logic         [          Lanes-1:0] started_row;
+  logic                               read_q;
+  logic                               read_carry_q;
+  logic         [     RingRounds-1:0] pick_q;
+  row_t                               started_row;
   row_t                               det_bits_q;
 
   logic         [     StampWidth-1:0] now_q;
@@ -379,26 +379,34 @@ module sar_bpd_ingest
     end
   end
 
-  // Detection rows. A request in the start cycle already reads the window that starts. The row
-  // is read for both windows before the start is known, and the start picks between the two,
-  // because it comes late in the cycle. The two rows are kept apart in synthesis, which would
-  // otherwise share one read behind the start.
-  assign head_pick = ring_pick(queue_q[0].base, det.round);
-  assign started_pick = ring_pick(started_base_q, det.round);
-
-  always_comb begin
-    head_row = '0;
-    started_row = '0;
-    for (int unsigned i = 0; i < RingRounds; i++) begin
-      head_row |= head_pick[i] ? ring_q[i] : '0;
-      started_row |= started_pick[i] ? ring_q[i] : '0;
+  // Detection rows. The request comes two cycles ahead of the bits and never in a start cycle,
+  // so the entry is picked from the started window's base and the requested round in the first
+  // cycle and the ring is read through the registered pick in the second.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= det.req;
     end
   end
 
   always_ff @(posedge clk) begin
     if (det.req) begin
-      det_bits_q <= win.start ? head_row ^ ((det.round == '0) ? carry_q : '0) :
-          started_row ^ ((det.round == '0) ? started_carry_q : '0);
+      pick_q <= ring_pick(started_base_q, det.round);
+      read_carry_q <= det.round == '0;
+    end
+  end
+
+  always_comb begin
+    started_row = '0;
+    for (int unsigned i = 0; i < RingRounds; i++) begin
+      started_row |= pick_q[i] ? ring_q[i] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_q) begin
+      det_bits_q <= started_row ^ (read_carry_q ? started_carry_q : '0);
     end
   end
 

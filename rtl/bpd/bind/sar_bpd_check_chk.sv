@@ -220,11 +220,11 @@ module sar_bpd_check_chk
   else $error("detection bits of round %0d requested", det_round);
 
   a_det_opens :
-  assert property (det_req |=> bank_open != '0)
+  assert property (det_req |-> ##2 bank_open != '0)
   else $error("detection bits requested and no row opened");
 
   a_open_det :
-  assert property (warm && bank_open != '0 |-> $past(det_req))
+  assert property (warm && bank_open != '0 |-> $past(det_req, 2))
   else $error("row opened without its detection bits");
 
   // accumulators

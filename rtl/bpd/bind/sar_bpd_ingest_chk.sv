@@ -268,8 +268,12 @@ module sar_bpd_ingest_chk
   else $error("detection row %0d requested", det_round);
 
   a_det_hold :
-  assert property (!det_req |=> $stable(det_bits))
-  else $error("detection bits changed without a request");
+  assert property (!$past(det_req) |=> $stable(det_bits))
+  else $error("detection bits changed without a request two cycles before");
+
+  a_det_start :
+  assert property (det_req |-> !win_start)
+  else $error("detection row requested in a start cycle");
 
   // cycle counter
   a_now_step :
