@@ -86,7 +86,11 @@ endef
 # Each unit of the netlist is proved against its own reference, and the top against the
 # reference whose units are black boxes, compared at their pins. Unit inputs that the unit's
 # netlist never reads are tied to zero at the top on both sides (split_netlist.py).
-# $(call equiv_netlist,NAME,TOP,SDC,RESET,UNITS,LABEL,NETLIST): a shell command for one netlist
+# With KEPT, every bit that the RTL marks dont_touch or keep must be a register or net of its own
+# name in the netlist, and both designs get it as an output (kept_taps.py). The proof with free
+# registers would otherwise pass a netlist that merged equal copies. The layout renames nets in
+# its repair, so a routed netlist is checked for the marked registers alone.
+# $(call equiv_netlist,NAME,TOP,SDC,RESET,UNITS,LABEL,NETLIST[,KEPT])
 define equiv_netlist
 ( if [ ! -f $(7) ]; then \
     echo "[FAIL] equiv $(6) $(1): $(7) missing" | tee -a $(EQUIV_ROOT)/$(1)/summary.txt; exit 1; \
@@ -98,20 +102,33 @@ define equiv_netlist
     echo "[FAIL] equiv $(6) $(1): $(7) does not keep the units apart" | tee -a $(EQUIV_ROOT)/$(1)/summary.txt; \
     exit 1; \
   fi; \
+  $(if $(8),if ! $(PYTHON) tools/kept_taps.py --sources $(8) --top $(2) \
+       --findings $(EQUIV_ROOT)/$(1)/in/ref/$(2).v.findings --netlist $(EQUIV_ROOT)/$(1)/in/$(6)/$(2).v \
+       --reference $(EQUIV_ROOT)/$(1)/in/$(6)/$(2).reference.v --map $(EQUIV_ROOT)/$(1)/$(6)_kept_taps.txt \
+       $(if $(filter routed,$(6)),--registers-only) \
+       > $(EQUIV_ROOT)/$(1)/$(6)_kept.log 2>&1; then \
+    cat $(EQUIV_ROOT)/$(1)/$(6)_kept.log; \
+    echo "[FAIL] equiv $(6) $(1): $(7) does not keep the marked registers and nets" \
+      | tee -a $(EQUIV_ROOT)/$(1)/summary.txt; \
+    exit 1; \
+  fi; \
+  echo "note: $(6) $(1): $$(cat $(EQUIV_ROOT)/$(1)/$(6)_kept.log)" | tee -a $(EQUIV_ROOT)/$(1)/summary.txt;) \
   status=0; \
   $(foreach unit,$(5),$(call equiv_proof,$(1),$(6),$(unit),$(3),$(4),in/guide/$(unit)) || status=1;) \
   $(call equiv_proof,$(1),$(6),$(2),$(3),$(4),,in/$(6)/$(2).reference.v) || status=1; \
   exit $$status )
 endef
 
-# $(call equiv_build,NAME,FILELIST,TOP,PARAMETERS,SDC,RESET,UNITS,SYNTHESIZED,ROUTED)
+# KEPT (any word) turns on the check of marked registers and nets, for a flat netlist only.
+# $(call equiv_build,NAME,FILELIST,TOP,PARAMETERS,SDC,RESET,UNITS,SYNTHESIZED,ROUTED[,KEPT])
 define equiv_build
+$(if $(and $(7),$(10)),$(error equiv $(1): marked registers are checked in a flat netlist only))
 	@rm -rf $(EQUIV_ROOT)/$(1)
 $(call equiv_references,$(1),$(2),$(3),$(4),$(7))
 $(call equiv_guides,$(1),$(2),$(5),$(7))
 	@status=0; \
-	$(if $(filter synth,$(EQUIV_NETLISTS)),$(call equiv_netlist,$(1),$(3),$(5),$(6),$(7),synth,$(8)) || status=1;) \
-	$(if $(filter routed,$(EQUIV_NETLISTS)),$(call equiv_netlist,$(1),$(3),$(5),$(6),$(7),routed,$(9)) || status=1;,\
+	$(if $(filter synth,$(EQUIV_NETLISTS)),$(call equiv_netlist,$(1),$(3),$(5),$(6),$(7),synth,$(8),$(if $(10),$(2))) || status=1;) \
+	$(if $(filter routed,$(EQUIV_NETLISTS)),$(call equiv_netlist,$(1),$(3),$(5),$(6),$(7),routed,$(9),$(if $(10),$(2))) || status=1;,\
 	  echo "note: the routed netlist of $(1) is not proved (EQUIV_NETLISTS=$(EQUIV_NETLISTS))";) \
 	exit $$status
 endef
