@@ -27,8 +27,10 @@ bpd_verilate_options = --cc --exe --build -j $(BPD_JOBS) --assert -Wno-fatal -Wn
   $(BPD_HARNESS_SV) $(abspath $(BPD_HARNESS_CXX)) -CFLAGS "$(BPD_CFLAGS) -DBPD_CHECK_TYPE=$(1)" \
   -o sim
 BPD_COVERAGE_DIR := $(BPD_BUILD)/coverage
-BPD_COVERAGE_TYPE ?= 0
+BPD_COVERAGE_TYPES ?= 0 1
 BPD_COVERAGE_TARGET ?= 90
+bpd_coverage_type_dir = $(BPD_COVERAGE_DIR)/type_$(1)
+BPD_COVERAGE_MERGED_LABEL = bpd coverage, check types $(BPD_COVERAGE_TYPES) merged
 
 bpd_binary = $(if $(filter simulator,$(BPD_SIM)),$(BPD_SIM_BUILD)/sim_$(1)/sim, \
   $(BPD_BUILD)/verilator_$(1)/sim)
@@ -102,27 +104,48 @@ bpd-top-perf-%: $(BPD_BUILD_GOAL)-%
 	@$(call bpd_run_list,$(BPD_PERF_LIST),$(strip $(call bpd_binary,$*)),perf,bpd perf \
 	  tests$(bpd_comma) $(BPD_SIM_LABEL)$(bpd_comma) check type $*)
 
-bpd-coverage:
-	@mkdir -p $(BPD_COVERAGE_DIR)/data
-	@rm -f $(BPD_COVERAGE_DIR)/data/*.dat $(BPD_COVERAGE_DIR)/*.dat $(BPD_COVERAGE_DIR)/coverage.info
-	@$(VERILATOR) $(call bpd_verilate_options,$(BPD_COVERAGE_TYPE)) --coverage-line \
-	  --coverage-user --Mdir $(BPD_COVERAGE_DIR) > $(BPD_COVERAGE_DIR)/build.log 2>&1 \
-	  || { tail -n 40 $(BPD_COVERAGE_DIR)/build.log; echo "[FAIL] bpd coverage build"; exit 1; }
-	@BPD_COVERAGE_DIR=$(abspath $(BPD_COVERAGE_DIR)/data) $(BPD_COVERAGE_DIR)/sim \
-	  --list $(BPD_TOP_LIST) --jobs $(BPD_JOBS) --logs $(BPD_COVERAGE_DIR)/logs $(BPD_ARGS) \
-	  > $(BPD_COVERAGE_DIR)/top.log 2>&1; status=$$?; \
-	  grep -E '^(FAIL|bpd top)' $(BPD_COVERAGE_DIR)/top.log; \
-	  $(VERILATOR_COVERAGE) --write $(BPD_COVERAGE_DIR)/merged.dat $(BPD_COVERAGE_DIR)/data/*.dat \
-	    || exit 1; \
-	  awk 'index($$0, "\001t\002user\001") == 0' $(BPD_COVERAGE_DIR)/merged.dat \
-	    > $(BPD_COVERAGE_DIR)/lines.dat; \
-	  $(VERILATOR_COVERAGE) --write-info $(BPD_COVERAGE_DIR)/coverage.info \
-	    $(BPD_COVERAGE_DIR)/lines.dat || exit 1; \
-	  $(BPD_COVERAGE_COUNT) $(BPD_COVERAGE_DIR)/coverage.info; covered=$$?; \
-	  $(BPD_COVER_POINTS) $(BPD_COVER_MODULE) $(BPD_COVERAGE_DIR)/merged.dat; points=$$?; \
-	  if [ $$status -eq 0 ] && [ $$covered -eq 0 ] && [ $$points -eq 0 ]; then \
-	    echo "[pass] bpd coverage, check type $(BPD_COVERAGE_TYPE)"; \
-	  else echo "[FAIL] bpd coverage, check type $(BPD_COVERAGE_TYPE)"; exit 1; fi
+# lines, branches and cover points of the coverage.dat in one folder: folder, label
+define bpd_coverage_check
+  awk 'index($$0, "\001t\002user\001") == 0' $(1)/coverage.dat > $(1)/lines.dat || status=1; \
+  $(VERILATOR_COVERAGE) --write-info $(1)/coverage.info $(1)/lines.dat || status=1; \
+  $(BPD_COVERAGE_COUNT) $(1)/coverage.info || status=1; \
+  $(BPD_COVER_POINTS) $(BPD_COVER_MODULE) $(1)/coverage.dat || status=1; \
+  if [ $$status -eq 0 ]; then echo "[pass] $(2)"; else echo "[FAIL] $(2)"; exit 1; fi
+endef
+
+# each check type must meet the targets on its own, and the merge is reported as well.
+# Verilator names a module whose parameters differ between the types apart in each build
+# (sar_bpd_check__C0), so that suffix is dropped to let the same point of both types add up.
+bpd-coverage: $(addprefix bpd-coverage-,$(BPD_COVERAGE_TYPES))
+	@mkdir -p $(BPD_COVERAGE_DIR)/merged
+	@rm -f $(BPD_COVERAGE_DIR)/merged/*.dat $(BPD_COVERAGE_DIR)/merged/coverage.info
+	@status=0; for type in $(BPD_COVERAGE_TYPES); do \
+	    sed 's/\(\x01page\x02v_[a-z]*\/[a-z0-9_]*\)__[A-Za-z0-9]*/\1/' \
+	      $(call bpd_coverage_type_dir,$$type)/coverage.dat \
+	      > $(BPD_COVERAGE_DIR)/merged/type_$$type.dat || status=1; \
+	  done; \
+	  $(VERILATOR_COVERAGE) --write $(BPD_COVERAGE_DIR)/merged/coverage.dat \
+	    $(addprefix $(BPD_COVERAGE_DIR)/merged/type_,$(addsuffix .dat,$(BPD_COVERAGE_TYPES))) \
+	    || status=1; \
+	  $(call bpd_coverage_check,$(BPD_COVERAGE_DIR)/merged,$(BPD_COVERAGE_MERGED_LABEL))
+
+bpd-coverage-%:
+	@mkdir -p $(call bpd_coverage_type_dir,$*)/data
+	@rm -f $(call bpd_coverage_type_dir,$*)/data/*.dat $(call bpd_coverage_type_dir,$*)/*.dat \
+	  $(call bpd_coverage_type_dir,$*)/coverage.info
+	@$(VERILATOR) $(call bpd_verilate_options,$*) --coverage-line --coverage-user \
+	  --Mdir $(call bpd_coverage_type_dir,$*) > $(call bpd_coverage_type_dir,$*)/build.log 2>&1 \
+	  || { tail -n 40 $(call bpd_coverage_type_dir,$*)/build.log; \
+	       echo "[FAIL] bpd coverage build, check type $*"; exit 1; }
+	@status=0; BPD_COVERAGE_DIR=$(abspath $(call bpd_coverage_type_dir,$*)/data) \
+	  $(call bpd_coverage_type_dir,$*)/sim --list $(BPD_TOP_LIST) --jobs $(BPD_JOBS) \
+	  --logs $(call bpd_coverage_type_dir,$*)/logs $(BPD_ARGS) \
+	  > $(call bpd_coverage_type_dir,$*)/top.log 2>&1 || status=1; \
+	  grep -E '^(FAIL|bpd top)' $(call bpd_coverage_type_dir,$*)/top.log; \
+	  $(VERILATOR_COVERAGE) --write $(call bpd_coverage_type_dir,$*)/coverage.dat \
+	    $(call bpd_coverage_type_dir,$*)/data/*.dat || status=1; \
+	  $(call bpd_coverage_check,$(call bpd_coverage_type_dir,$*),bpd coverage$(bpd_comma) \
+	  check type $*)
 
 # C++ only, the model played against itself in place of the design
 .PRECIOUS: $(BPD_BUILD)/dry_%/sim
