@@ -10,4 +10,3 @@ export SDC_FILE = $(SAR_ROOT)/syn/sar_bpd.sdc
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLATFORM = asap7

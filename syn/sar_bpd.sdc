@@ -21,3 +21,5 @@ set_output_delay -min [expr {-$io_min}] -clock clk $data_outputs
 
 # rst_n has no input delay here because it reaches every register unbuffered until placement
 # builds its tree. The layout adds the delays of rst_n from that step on (reset_timing.tcl).
+# s_axis_tready, m_axis_tvalid, m_axis_tlast, the APB outputs and irq follow rst_n through gates
+# and are timed by their output delays.
