@@ -40,8 +40,9 @@ record sink     m_axis_tready high with chance ready (default 0.8), low for a st
 =============== ==============================================================================
 
 Rounds are built as detection events and turned into measurement bits (m[r] = m[r - 1] xor
-d[r]). A data error E(q, t) flips the three checks of qubit q in round t, taken from the edge
-table of the specification, and a measurement error M(c, t) flips check c in rounds t and t + 1.
+d[r]). A data error E(q, t) flips the detection events of the three checks of qubit q in round t,
+taken from the edge table of the specification, and a measurement error M(c, t) flips those of
+check c in rounds t and t + 1.
 The random cases draw their errors with the sampler of the model, which flips every data qubit
 and every measurement of a round with chance p.
 
@@ -55,17 +56,18 @@ In every cycle with rst_n high the bench checks, in this order:
 * s_axis_tready against Model::tready for the cycle;
 * m_axis_tvalid, which must be high exactly from the valid cycle of the record given by
   Model::next_record until the record is taken, with m_axis_tdata bit for bit and m_axis_tlast;
-* irq against IRQ_STATUS and IRQ_ENABLE of the model;
+* irq against the model, which is read in the four cycles after each transfer and while an
+  interrupt is enabled (irq cannot move otherwise, and the model's counter state costs more to
+  read the longer a stream runs without a write);
 * in an access phase, pready high, and when the access completes pslverr and, for a read,
   prdata against Model::apb_read.
 
 pslverr of a write is compared with the testbench's own register map, which must agree with the
 model's. STATUS bits RESYNC, RUN, BUSY and PENDING are compared only where the model marks them
-exact (three cycles or more after their last change), because the specification does not fix
-their cycle. While rst_n is low, s_axis_tready, m_axis_tvalid, pready and irq must be low, except
-in the first power-up cycle, which holds the random start state. The first mismatch ends the
-case with its cycle, the pin, the expected and the seen value, and for a record both records
-field by field.
+exact, three cycles or more after their last change. While rst_n is low, s_axis_tready,
+m_axis_tvalid, pready and irq must be low, except in the first power-up cycle, which holds the
+random start state. The first mismatch ends the case with its cycle, the pin, the expected and the
+seen value, and for a record both records field by field.
 
 Every transfer is then reported to the model with its cycle: an APB write, a beat taken, a record
 taken, in that order, and Model::reset in every cycle with rst_n low. A report the model cannot
@@ -240,51 +242,54 @@ A target is printed as a line ``target NAME: measured M, limit L``, and a missed
 case. A figure that the specification gives no limit for is printed as ``target NAME: measured M,
 no limit given, reported``.
 
-============================ ========================================================= ====== =======
-target                       measured as                                               limit  measured
-============================ ========================================================= ====== =======
-pass_period_full_window      (v(k) - v(k - 1) - 88) / n for windows k queued behind    72     72
-                             the one before, with v the valid cycle (pass_period)
-p0.1%_lost_rounds            beats not taken before the next one is due                0      0
-p0.1%_budget_failures        records with cause budget                                 0      0
-p0.1%_latency_p99.9          99.9th percentile of h - a over the window records        2,300  443
-p0.1%_pass_period            (v - a - 83) / n for full windows that start in the       72     72
-                             cycle after their last beat
-p0.1%_failed_fraction        failed records over all records                           none   0
-p0.3%_lost_rounds            as at 0.1%                                                0      0
-p0.3%_budget_failures        as at 0.1%                                                0      0
-p0.3%_latency_p99.9          as at 0.1%                                                none   2,891
-p0.3%_pass_period            as at 0.1%                                                72     72
-p0.3%_failed_fraction        as at 0.1%                                                none   0
-p1%_lost_rounds              as at 0.1%                                                0      0
-p1%_latency_p99.9            as at 0.1%                                                none   5,195
-p1%_pass_period              as at 0.1%                                                72     72
-p1%_failed_fraction          as at 0.1%                                                none   0.004
-============================ ========================================================= ====== =======
+======================== ================================================== ====== ============
+target                   measured as                                        limit  measured
+======================== ================================================== ====== ============
+pass_period_full_window  (v(k) - v(k - 1) - 88) / n for windows k queued    72     72, 72
+                         behind the one before, with v the valid cycle
+                         (pass_period)
+p0.1%_lost_rounds        beats not taken before the next one is due         0      0, 0
+p0.1%_budget_failures    records with cause budget                          0      0, 0
+p0.1%_latency_p99.9      99.9th percentile of h - a over the window         2,300  443, 371
+                         records
+p0.1%_pass_period        (v - a - 83) / n for full windows that start in    72     72, 72
+                         the cycle after their last beat
+p0.1%_failed_fraction    failed records over all records                    none   0, 0
+p0.3%_lost_rounds        as at 0.1%                                         0      0, 0
+p0.3%_budget_failures    as at 0.1%                                         0      0, 0
+p0.3%_latency_p99.9      as at 0.1%                                         none   2,891, 3,251
+p0.3%_pass_period        as at 0.1%                                         72     72, 72
+p0.3%_failed_fraction    as at 0.1%                                         none   0, 0
+p1%_lost_rounds          as at 0.1%                                         0      0, 0
+p1%_latency_p99.9        as at 0.1%                                         none   5,195, 5,195
+p1%_pass_period          as at 0.1%                                         72     72, 72
+p1%_failed_fraction      as at 0.1%                                         none   0.004, 0.0135
+======================== ================================================== ====== ============
 
-The measured values are those of ``make BPD_SIM=verilator BPD_TYPES=0 bpd-top-perf``, in which
-the three streams of 13.8 million cycles each passed in 26 minutes with two jobs.
+The measured values are those of ``make -j2 BPD_SIM=verilator BPD_JOBS=3 bpd-top-perf`` on the RTL
+of commit c1123b1, for check types 0 and 1 in that order. Each stream is 13.8 million cycles long,
+and the six streams of both types ran side by side in 25 minutes on a shared machine, builds
+excluded.
 
 Running
 =======
 
-============================== ===========================================================
-command                        runs
-============================== ===========================================================
-make bpd-top-build             the four binaries
-make bpd-top-test              the top-level list on both check types, simulator builds
-make BPD_SIM=verilator         the same on the Verilator builds
-bpd-top-test
-make bpd-top-perf              the long streams (not part of CI)
-make bpd-coverage              the top-level list on a Verilator build of check type 0
-                               with line and user coverage
-make bpd-top-dry               the list with a second copy of the model in place of the
-                               design, C++ only
-============================== ===========================================================
+==================================== =======================================================
+command                              runs
+==================================== =======================================================
+make bpd-top-build                   the four binaries
+make bpd-top-test                    the top-level list on both check types, simulator builds
+make BPD_SIM=verilator bpd-top-test  the same on the Verilator builds
+make bpd-top-perf                    the long streams (not part of CI)
+make bpd-coverage                    the top-level list on a Verilator build of each check type
+                                     with line and user coverage, and their merge
+make bpd-top-dry                     the list with a second copy of the model in place of the
+                                     design, C++ only
+==================================== =======================================================
 
 Every case passes on both builds and both check types. With two jobs the list of one check type
-(about 335,000 cycles) takes about 15 seconds on the Verilator build and 100 seconds on the
-simulator build, builds excluded. A Verilator build takes 3 to 7 minutes with two jobs, a simulator build
+(about 380,000 cycles) takes about 12 seconds on the Verilator build and 80 seconds on the simulator
+build, builds excluded. A Verilator build takes 3 to 7 minutes with two jobs, a simulator build
 under a minute.
 
 BPD_TYPES selects the check types (default ``0 1``), BPD_ONLY a regular expression of case
@@ -296,28 +301,43 @@ type.
 Coverage
 ========
 
-``make bpd-coverage`` builds sar_bpd of check type 0 with the checkers, the cover module and the
-testbench with Verilator line and user coverage in ``build/bpd_harness/coverage``, runs every
-case of the top-level list and merges the data that each case process writes. Lines and
-branches are counted in the block's own RTL only, the files rtl/bpd/sar_bpd*.sv without the
-checkers, their bind files and the RAM wrapper. Lines and branches must each reach 90%, and every
-cover point must be hit at least once. The cover points are split off before the line report,
-and the run prints ``cover points: N of M hit`` with the points not hit.
+``make bpd-coverage`` measures both check types. For each type, the target bpd-coverage-0 or
+bpd-coverage-1 builds sar_bpd with the checkers, the cover module and the testbench with
+Verilator line and user coverage in ``build/bpd_harness/coverage/type_0`` or ``type_1``, runs
+every case of the top-level list and merges the data that each case process writes. The two
+targets share no files and run in parallel under ``make -j``. bpd-coverage then merges the data
+of both types in ``build/bpd_harness/coverage/merged``. The folders follow BPD_BUILD, and
+BPD_COVERAGE_TYPES selects the types (default ``0 1``).
 
-========================== ======================== ========
-measure                    result                   target
-========================== ======================== ========
-lines                      943 of 944 (99.9%)       90%
-branches                   454 of 456 (99.6%)       90%
-cover points               53 of 53 hit             all
-========================== ======================== ========
+Lines and branches are counted in the block's own RTL only, the files rtl/bpd/sar_bpd*.sv without
+the checkers, their bind files and the RAM wrapper. Lines and branches must each reach 90%, and
+every cover point must be hit at least once. The cover points are split off before the line
+report, and each report prints ``cover points: N of M hit`` with the points not hit.
 
-The run took 14 minutes with two jobs, most of it the build. The line not hit and one of the two
-branches are in sar_bpd_csr_counter.sv (lines 35 and 36), and the other branch is in
-sar_bpd_ingest.sv (line 400). The verification reads no RTL body, so their purpose is not checked
-here. Two behaviours of the specification that no case reaches are the saturation of a counter at
-0xFFFFFFFF, which needs 2^32 events, and a run that continues from index 0xFFFFFFFF to 0, which
-needs 2^32 rounds.
+Each check type must meet the targets on its own, because the two types are built and delivered
+as separate designs (sar_bpd_x and sar_bpd_z), and a merge could hide a line or a cover point that
+only the cases of one type reach. The merge is held to the same targets and reported as well,
+which it passes whenever both types pass. Verilator names sar_bpd_check apart in each build
+(sar_bpd_check__C0 and sar_bpd_check__C1) because its parameters depend on the check type, so the
+merge drops that suffix and a line of both types is counted once. Every check prints one
+``[pass]`` or ``[FAIL]`` line, ``bpd coverage, check type N`` for each type and ``bpd coverage,
+check types 0 1 merged`` for the merge, and a failed build prints ``[FAIL] bpd coverage build,
+check type N``.
+
+============== ================== ================== ================== ======
+measure        check type 0       check type 1       merged             target
+============== ================== ================== ================== ======
+lines          950 of 950 (100%)  950 of 950 (100%)  950 of 950 (100%)  90%
+branches       457 of 457 (100%)  457 of 457 (100%)  457 of 457 (100%)  90%
+cover points   53 of 53 hit       53 of 53 hit       53 of 53 hit       all
+============== ================== ================== ================== ======
+
+The figures are those of ``make -j2 BPD_JOBS=2 bpd-coverage``, in which the 21 cases of the list
+passed on both types. The run took 32 minutes on three cores shared with other jobs. The two
+builds ran side by side and took 30 and 31 minutes, and the list took 44 seconds on check type 1
+and 36 seconds on check type 0. Two behaviours of the specification that no case reaches are
+the saturation of a counter at 0xFFFFFFFF, which needs 2^32 events, and a run that continues from
+index 0xFFFFFFFF to 0, which needs 2^32 rounds.
 
 Cover points
 ------------
@@ -377,5 +397,7 @@ What is not checked
   decoder.
 * Histogram bins when CTRL is written within a cycle of a record being taken, where the bench
   takes the shifts of the cycle after the event.
-* Timing, synthesis and the netlist. The testbench runs on the RTL only.
+* Timing and synthesis. The top-level testbench runs on the RTL, and six of its cases also run on
+  the synthesized and the routed netlist of each check type (``gate-test-sar_bpd_x`` and
+  ``gate-test-sar_bpd_z``), without the checkers and the cover module.
 * The long streams run in bpd-top-perf only, which is not part of bpd-top-test or the coverage.
