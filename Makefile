@@ -117,6 +117,35 @@ gate-sim-sar_rfs:
 gate-test-sar_rfs:
 	$(call gate_test,dv/gate/rfs/harness.f,sar_rfs,$(RFS_GATE_NETLIST_FILE),$(RFS_GATE_DIR)/harness,$(RFS_HARNESS_CXX),$(RFS_CFLAGS),dv/tests/cases/rfs_gate.list)
 
+# layout of the belief-propagation decoder, one per check type, from its flat netlist, outside CI
+.PHONY: pnr-sar_bpd_x pnr-sar_bpd_z
+pnr-sar_bpd_x pnr-sar_bpd_z: pnr-sar_bpd_%: synth-sar_bpd_%
+	$(call pnr_build,sar_bpd_$*,sar_bpd,syn/bpd_config.mk,$(call build_sdc,sar_bpd_$*),$(SYNTH_ROOT)/sar_bpd_$*/sar_bpd.v,)
+
+# the decoder's netlists are proved flat for each check type, with every register that the RTL
+# marks dont_touch compared as an output
+.PHONY: equiv-sar_bpd_x equiv-sar_bpd_z
+equiv-sar_bpd_x equiv-sar_bpd_z: equiv-sar_bpd_%:
+	$(call equiv_build,sar_bpd_$*,$(call build_list,sar_bpd_$*)_syn.f,sar_bpd,$(sar_bpd_$*.params),$(call build_sdc,sar_bpd_$*),rst_n=0,,$(SYNTH_ROOT)/sar_bpd_$*/sar_bpd.v,$(PNR_ROOT)/sar_bpd_$*/results/asap7/sar_bpd/base/6_final.v,kept)
+
+# the decoder's gate-level checks take the synthesized netlist of each check type, or the routed
+# one with BPD_GATE_NETLIST=routed
+BPD_GATE_NETLIST ?= synth
+bpd_gate_netlist.synth = $(SYNTH_ROOT)/sar_bpd_$(1)/sar_bpd.v
+bpd_gate_netlist.routed = $(PNR_ROOT)/sar_bpd_$(1)/results/asap7/sar_bpd/base/6_final.v
+bpd_check_type.x := 0
+bpd_check_type.z := 1
+BPD_GATE_NETLIST_FILE = $(if $(bpd_gate_netlist.$(BPD_GATE_NETLIST)),$(call bpd_gate_netlist.$(BPD_GATE_NETLIST),$(1)),\
+  $(error BPD_GATE_NETLIST is synth or routed, not $(BPD_GATE_NETLIST)))
+BPD_GATE_DIR = $(GATE_ROOT)/sar_bpd_$(1)/$(BPD_GATE_NETLIST)
+
+.PHONY: gate-sim-sar_bpd_x gate-sim-sar_bpd_z gate-test-sar_bpd_x gate-test-sar_bpd_z
+gate-sim-sar_bpd_x gate-sim-sar_bpd_z: gate-sim-sar_bpd_%:
+	$(call gate_sim,dv/gate/bpd/tb_$*.f,tb_bpd_gate,$(call BPD_GATE_NETLIST_FILE,$*),$(call BPD_GATE_DIR,$*)/sim,1)
+
+gate-test-sar_bpd_x gate-test-sar_bpd_z: gate-test-sar_bpd_%:
+	$(call gate_test,dv/gate/bpd/harness.f,sar_bpd,$(call BPD_GATE_NETLIST_FILE,$*),$(call BPD_GATE_DIR,$*)/harness,$(BPD_HARNESS_CXX),$(BPD_CFLAGS) -DBPD_CHECK_TYPE=$(bpd_check_type.$*),dv/tests/cases/bpd_gate.list)
+
 coverage: top-coverage rfs-coverage bpd-coverage
 
 model-check:
