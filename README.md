@@ -379,61 +379,105 @@ mutants and the design review.
 `lint-sar_bpd_x` and `lint-sar_bpd_z` (the two check types), `elab-sar_bpd_x`, `elab-sar_bpd_z`,
 `unit-bpd_code` (the code's properties from the package), `bpd-model-check` (the model's
 self-test), `bpd-top-test` (the top-level list against the model on both check types),
-`bpd-system-test` (a decoder of each type in a memory experiment), `bpd-coverage`, `formal-bpd`
-(the proofs, and their properties on the top-level list) and `mutants-bpd`. Outside CI,
-`make bpd-top-perf BPD_SIM=verilator` runs the 2,000-window performance list, and
-`make synth-sar_bpd_x synth-sar_bpd_z` synthesizes both check types.
+`bpd-system-test` (a decoder of each type in a memory experiment), `bpd-coverage` (each check type
+and their merge), `formal-bpd` (the proofs, and their properties on the top-level list) and
+`mutants-bpd`. Outside CI, `make bpd-top-perf BPD_SIM=verilator` runs the 2,000-window performance
+list on both types (about 25 minutes). The release checks run outside CI for each check type
+(suffix `_x` or `_z`): `synth-sar_bpd_x` synthesizes, `pnr-sar_bpd_x` lays out at both corners
+(about 23 minutes), `equiv-sar_bpd_x` proves the synthesized and the routed netlist equal to the
+RTL (about 10 minutes), and `gate-sim-sar_bpd_x` and `gate-test-sar_bpd_x` simulate the
+synthesized netlist, or the routed one with `BPD_GATE_NETLIST=routed`.
+
+## Release 1.0
+
+The decoder's release netlist is the flat netlist of each check type. It has 162,000 cells, and it
+is laid out whole, proved flat against the RTL and simulated at gate level, synthesized and
+routed, because each of these steps finished on the whole netlist in under half an hour. The
+release checks ran on the RTL of commit c1123b1, which later commits keep unchanged.
+
+| check | netlist | result, X and Z | make target |
+|---|---|---|---|
+| synthesis timing, slow corner, ideal clock before buffering | flat | no failing endpoint; 9 failing endpoints (known issue) | `synth-sar_bpd_x`, `synth-sar_bpd_z` |
+| synthesis layout estimate | flat | met, met | `synth-sar_bpd_x`, `synth-sar_bpd_z` |
+| layout: routing, DRC, setup and hold at both corners | flat | met, met | `pnr-sar_bpd_x`, `pnr-sar_bpd_z` |
+| equivalence to the RTL, with the 519 marked register copies compared | synthesized, routed | proved, proved for each type | `equiv-sar_bpd_x`, `equiv-sar_bpd_z` |
+| from unknown values, control outputs known after reset, three runs with hand-worked records | synthesized, routed | passes for each type and netlist | `gate-sim-sar_bpd_x`, `gate-sim-sar_bpd_z` |
+| six top-level cases against the model | synthesized, routed | 6 of 6 for each type and netlist | `gate-test-sar_bpd_x`, `gate-test-sar_bpd_z` |
+| performance list, 2,000 windows at 0.1%, 0.3% and 1% | RTL | every target met for each type | `bpd-top-perf` |
+| lint, elaboration, code bench, model self-test, top-level and system tests, coverage of each type | RTL | pass | `lint`, `elab`, `test`, `bpd-coverage` |
+| formal proofs and their properties on the top-level list | RTL | proved or covered | `formal-bpd` |
+| mutants | RTL | 28 killed, 2 waived | `mutants-bpd` |
+
+The request for a detection row now comes two cycles ahead of the row, and ingest reads its ring
+through a registered pick, so that neither the request nor the start of a window reaches the
+36-entry row read. The record age is loaded from a register of its own. These changes keep every
+record bit and cycle: the logs of the 21 top-level cases on both check types are identical to
+those of the RTL before them, and the performance figures are unchanged.
 
 ## Measured results
 
-The performance figures were measured with Verilator on the X-type decoder before the timing
-changes of commit d878300, which keep the cycle, beat and record counts of every top-level case.
-The synthesis figures are of the final RTL.
+The figures are of the RTL of commit c1123b1.
 
 | figure | measured | target | make target |
 |---|---|---|---|
 | pass period of a full window | 72 cycles | 72 cycles | `bpd-top-test` (pass_period) |
 | fill, drain and commit per window, last beat to record valid less the passes | 11 cycles | 40 cycles | `bpd-top-test` (exact record cycles) |
-| windows at 0.1% with no lost round and no budget failure | 2,000 of 2,000 | 2,000 | `bpd-top-perf` |
-| windows at 0.3% with no lost round and no budget failure | 2,000 of 2,000 | 2,000 | `bpd-top-perf` |
-| failed windows at 0.1% with the default legs | 0 of 2,000 | 0 | `bpd-top-perf` |
-| failed fraction at 0.3% and at 1% | 0 and 0.004 | reported | `bpd-top-perf` |
-| 99.9th-percentile latency at 0.1%, last round beat to record beat | 443 cycles | 2,300 cycles | `bpd-top-perf` |
-| 99.9th-percentile latency at 0.3% and at 1% | 2,891 and 5,195 cycles | none | `bpd-top-perf` |
-| windows at 1% matching the model or flagged failed | 2,000 of 2,000 | all | `bpd-top-perf` |
+| windows at 0.1% with no lost round and no budget failure, X and Z | 2,000 and 2,000 of 2,000 | 2,000 | `bpd-top-perf` |
+| windows at 0.3% with no lost round and no budget failure, X and Z | 2,000 and 2,000 of 2,000 | 2,000 | `bpd-top-perf` |
+| failed windows at 0.1% with the default legs, X and Z | 0 and 0 of 2,000 | 0 | `bpd-top-perf` |
+| failed fraction at 0.3%, X and Z | 0 and 0 | reported | `bpd-top-perf` |
+| failed fraction at 1%, X and Z | 0.004 and 0.0135 | reported | `bpd-top-perf` |
+| 99.9th-percentile latency at 0.1%, last round beat to record beat, X and Z | 443 and 371 cycles | 2,300 cycles | `bpd-top-perf` |
+| 99.9th-percentile latency at 0.3% and at 1%, X | 2,891 and 5,195 cycles | none | `bpd-top-perf` |
+| 99.9th-percentile latency at 0.3% and at 1%, Z | 3,251 and 5,195 cycles | none | `bpd-top-perf` |
+| windows at 1% matching the model or flagged failed, X and Z | 2,000 and 2,000 of 2,000 | all | `bpd-top-perf` |
 | logical outcomes of the memory experiments against the sampled errors | 5 of 5 runs | all | `bpd-system-test` |
-| line and branch coverage of the decoder's RTL by the top-level list, X type | lines 100% (944 of 944), branches 99.8% (455 of 456) | 90% | `bpd-coverage` |
-| test-plan cover points hit | 53 of 53 | all | `bpd-coverage` |
+| line coverage of the decoder's RTL by the top-level list, X, Z and merged | 100% (950 of 950) each | 90% | `bpd-coverage` |
+| branch coverage, X, Z and merged | 100% (457 of 457) each | 90% | `bpd-coverage` |
+| test-plan cover points hit, X, Z and merged | 53 of 53 each | all | `bpd-coverage` |
 | mutants killed | 28 killed, 2 waived | all killed or proved equal, at most 2 waived | `mutants-bpd` |
-| worst setup slack in synthesis, slow corner, ideal clock before buffering, X type | +56.2 ps (`u_check` detection request to the `u_ingest` ring read) | 0 ps or more | `synth-sar_bpd_x` |
-| worst setup slack, the same, Z type | +137.8 ps (penable to prdata) | 0 ps or more | `synth-sar_bpd_z` |
-| failing endpoints in synthesis, X and Z | 0, 0 | 0 | `synth-sar_bpd_x`, `synth-sar_bpd_z` |
-| layout estimate of synthesis, X and Z | met by 14 ps and 2 ps | met | `synth-sar_bpd_x`, `synth-sar_bpd_z` |
-| cells and area, X type | 162,173 cells (27,425 registers), 32,236 um2 with 135 SRAM macros (10,158 um2) | none | `synth-sar_bpd_x` |
+| worst setup slack in synthesis, slow corner, ideal clock before buffering, X | +14.4 ps (`u_csr` alpha to the check store's write data) | 0 ps or more | `synth-sar_bpd_x` |
+| the same, Z | -85.4 ps (`s_axis_tdata[125]` to `u_ingest.base_q`) | 0 ps or more | `synth-sar_bpd_z` |
+| failing endpoints in synthesis, X and Z | 0, 9 | 0 | `synth-sar_bpd_x`, `synth-sar_bpd_z` |
+| layout estimate of synthesis, X and Z | met by 5 ps and 9 ps | met | `synth-sar_bpd_x`, `synth-sar_bpd_z` |
+| cells and area, X | 162,114 cells (27,495 registers), 32,097 um2 with 135 SRAM macros (10,158 um2) | none | `synth-sar_bpd_x` |
+| layout: worst setup slack, WC and BC, X | +63.9 ps, +482.1 ps | 0 ps or more | `pnr-sar_bpd_x` |
+| layout: worst setup slack, WC and BC, Z | +154.1 ps, +513.6 ps | 0 ps or more | `pnr-sar_bpd_z` |
+| layout: worst hold slack, WC and BC, X | +41.4 ps, +9.4 ps | 0 ps or more | `pnr-sar_bpd_x` |
+| layout: worst hold slack, WC and BC, Z | +41.6 ps, +11.9 ps | 0 ps or more | `pnr-sar_bpd_z` |
+| layout: rst_n setup and hold slack, WC, X | +76.3 ps, +207.6 ps | 0 ps or more | `pnr-sar_bpd_x` |
+| layout: rst_n setup and hold slack, WC, Z | +154.1 ps, +122.1 ps | 0 ps or more | `pnr-sar_bpd_z` |
+| layout: rst_n setup and hold slack, BC, X and Z | +482.1 ps and +78.4 ps, +513.6 ps and +59.9 ps | 0 ps or more | `pnr-sar_bpd_x`, `pnr-sar_bpd_z` |
+| layout: ports with a minimum and a maximum delay, X and Z | 479 of 479 each | all | `pnr-sar_bpd_x`, `pnr-sar_bpd_z` |
+| layout: router DRC, antenna violations, unrouted nets, X and Z | 0, 0, 0 each | 0 | `pnr-sar_bpd_x`, `pnr-sar_bpd_z` |
+| layout: die area, utilization, X and Z | 86,813 um2 (294.6 um square), 42.8%; 86,795 um2, 42.6% | none | `pnr-sar_bpd_x`, `pnr-sar_bpd_z` |
+| equivalence of the synthesized and the routed netlist to the RTL, X and Z | proved, proved each | proved | `equiv-sar_bpd_x`, `equiv-sar_bpd_z` |
+| gate-level simulation from unknown values, both netlists, X and Z | passes | passes | `gate-sim-sar_bpd_x`, `gate-sim-sar_bpd_z` |
+| top-level cases against the model, both netlists, X and Z | 6 of 6 each | all | `gate-test-sar_bpd_x`, `gate-test-sar_bpd_z` |
 
 ## Known issues
 
 Each line is a check that fails or was not run, a missed target, a feature not yet built, or a
 weakness found by reasoning.
 
-- The decoder has not been laid out, its netlists have not been proved equal to the RTL, and no
-  gate-level simulation was run. Its synthesis keeps no units.
-- The layout estimate of synthesis meets the clock by only a few picoseconds in both check types,
-  and the paths from the check unit's detection request and the sequencer's start into the ingest
-  ring read moved by tens of picoseconds between runs of unrelated edits.
-- The store slices keep their copies of the address registers apart with synthesis attributes,
-  which have not been checked by an equivalence proof.
+- Synthesis of the Z type leaves 9 endpoints failing at the ideal clock before buffering, by up to
+  85.4 ps: from the index bits of `s_axis_tdata` through the compare with the expected index into
+  the run registers of `u_ingest` (`base_q`, `write_q`, `full_q`). The compare reaches them through
+  two nets of fan-out 63 and 78, which the ideal clock times without buffers. The layout estimate
+  meets the clock by 9 ps and the layout by 154.1 ps. The ring-read change was the attempt that
+  this release made on the decoder's synthesis timing. gatesyn trades all spare time for area down
+  to its estimate, so the estimate is met by a few picoseconds on every run and its latest path
+  moves between runs.
+- Hold slack at the fast corner is +9.4 ps (X) and +11.9 ps (Z) after the layout's hold repair, a
+  thin margin. Each type was laid out with one placement seed.
+- The routed netlists are checked for the marked registers only, because the layout renames nets;
+  the mark reader reads modules, not interfaces or packages.
 - Mutants b19 and b27 are waived with a reason each and were not proved equal with a miter.
-- The performance list ran on the X-type decoder only and was not run again on the final RTL.
 - The model can tell the STATUS bits RESYNC, RUN, BUSY and PENDING exactly only from four cycles
   after the event that last changed them, so the testbench compares them only then.
 - Counter and histogram saturation at 0xFFFFFFFF is not reached in simulation; counts past 2^16
   are reached by the top test long_count.
-- The whole `.ci/run` is expected to take longer than half an hour with the decoder's coverage,
-  proofs and mutants. A run on a clean clone of commit 32814cc, with other jobs sharing the cores,
-  took 36 minutes to reach the sequencer's proofs, and there four proofs of `sar_uf` that take about
-  180 s on a quiet machine ran into their 300 s time-out. The decoder's mutants run as a CI group of
-  their own, after those of the other blocks, and that run did not reach them.
-- Coverage of the decoder is measured on the X-type build only.
+- The gate-level tests run six cases of the top-level list, one seed each, and the hand-worked
+  records of the gate-level testbench are final windows only.
 - The top-level harnesses of the three blocks repeat their case-runner main and parts of their
   benches, which could move into `dv/common`.
