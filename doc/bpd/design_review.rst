@@ -7,8 +7,11 @@ requirements and the plan. The reviewer checked the code definition, the spaceti
 commit and carry rule, the order independence of flooding min-sum and the flow of the ingest ring,
 and found no fault in them. Two counts of the plan were corrected: a full window that is not final
 has 13,752 edges, and a detector's accumulator is updated in up to four consecutive cycles. Each
-finding below was worked through as a concrete case, and the design was changed to remove it. The
-last column names the test or run that covers each row. Top tests are cases of
+finding below was worked through as a concrete case, and the design was changed to remove it. A later timing change, in which the check unit requests a detection row two cycles
+ahead and ingest reads its ring through a registered pick, was reviewed the same way against the
+RTL, working through the first and last requests of windows that end by decision, by the smallest
+budget and as closing records, resets, the carry of round 0 and the record age, and found no
+fault (row B5). The last column names the test or run that covers each row. Top tests are cases of
 ``dv/tests/cases/bpd_top.list`` and perf tests cases of ``dv/tests/cases/bpd_perf.list``.
 
 .. list-table::
@@ -59,3 +62,15 @@ last column names the test or run that covers each row. Top tests are cases of
        the start of a full window). A pass of a full window is issued every 72 cycles, and fill,
        drain and commit cost 11 cycles per window.
      - perf tests *stream* at 0.1% and 0.3% with the defaults (``bpd-top-perf``)
+   * - B5
+     - A detection request in the start cycle of a window picks its ring entry from the base of the
+       window before, because the pick is registered from the base of the started window. The
+       reviewed timing has the first request of a window four cycles after its start and the last
+       one two cycles after its end at the latest, six or more cycles before the next start, so no
+       such request is made.
+     - none found
+     - None needed. The checkers assert that no request comes in a start cycle, and the ingest
+       proof takes it as its contract.
+     - a_det_start of sar_bpd_ingest_chk and sar_bpd_ingest_props on the top-level list;
+       ``formal-bpd`` (prove_read); top test *end_to_start* (a window that starts exactly 8 cycles
+       after the end of a window that converges, and of one ended by a BUDGET of 16)

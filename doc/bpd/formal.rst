@@ -355,5 +355,9 @@ What the proofs leave out
   and the decision cycle are checked by sar_bpd_seq_chk in the simulator.
 * The node proof covers one accumulator. The normalization by alpha, the message formed from the
   stored state and the row store of sar_bpd_check are outside it.
+* The ingest proof assumes that no detection request comes in a start cycle. That follows from
+  the sequencer proof (no slot is issued from the end cycle on, and the next start comes 8 or more
+  cycles after the end) and from the check unit's delay of three cycles from issue to request,
+  which no proof covers. sar_bpd_ingest_chk asserts it in simulation (a_det_start).
 * The harnesses read internal signals of the units for the invariants. A renamed signal breaks
   the build of the proof, not its meaning.

@@ -64,13 +64,14 @@ Detection rows
 --------------
 
 The check unit requests the detection bits of a window round two cycles before the row opens, in
-the third cycle after the issue of the slot that opens it. In the request cycle ingest picks the ring entry, as the base of the started window turned
-by the round, into a one-hot register. In the next cycle it reads the ring through that pick and
-registers the row with the carry applied to round 0. The pick and the 36-entry row read therefore
-sit in cycles of their own, and neither sees the start of the sequencer, because the first request
-of a window comes four cycles after its start and the last request of a window comes before the
-next start. A request in a start cycle would read the base of the window before, and the checkers
-assert that none is made.
+the third cycle after the issue of the slot that opens it. In the request cycle ingest picks the
+ring entry, as the base of the started window turned by the round, into a one-hot register. In the
+next cycle it reads the ring through that pick and registers the row with the carry applied to
+round 0. The pick and the 36-entry row read therefore sit in cycles of their own, and neither sees
+the start of the sequencer. The first request of a window comes four cycles after its start, and
+the last request of a window comes two cycles after its end at the latest, six or more cycles
+before the next start. A request in a start cycle would read the base of the window before, and
+the checkers assert that none is made.
 
 Check store
 -----------

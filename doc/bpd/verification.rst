@@ -219,6 +219,10 @@ reset_mid_stream   16    reset_low=1          reset with a record waiting and a 
                          first_index=0        starting a run
 long_count         18                         70,000 beats dropped while resyncing, which take
                                               CNT_BEATS past 2^16, then a run
+end_to_start       51                         a final window of 4 rounds that converges in
+                                              iteration 0 with the ring full, and full windows
+                                              under a BUDGET of 16, each followed by a window
+                                              that starts exactly 8 cycles after its end
 ================== ===== ==================== ===============================================
 
 The long cases of ``dv/tests/cases/bpd_perf.list`` each send one run of 24,012 rounds (2,000

@@ -982,6 +982,61 @@ void test_long_count(Bench& b) {
   b.check_registers("end");
 }
 
+// windows that start exactly 8 cycles after the end of the one before, ended by a decision and
+// by the smallest budget
+
+void test_end_to_start(Bench& b) {
+  exact_timing(b);
+  bpd::Sampler sampler(b.rng.next());
+
+  // a final window of 4 rounds converges in iteration 0 while the ring is full, and the next
+  // window waits behind it
+  b.set_ctrl(0);
+  uint64_t at = b.now() + 10;
+  at = b.send(std::vector<Row>(4), 0, true, at, 1);
+  auto rows = bpd::measurements(kCheckType, sampler.sample(48, bpd::ErrorRates::uniform(0.003)));
+  b.send(rows, 0, true, at, 1);
+  b.run(300);
+  b.expect(b.model.ring_rounds(b.now()) == bpd::kRingRounds, "ring not full");
+  b.set_ctrl(kCtrlEnable);
+  b.drain(kDrainLimit, "the first part");
+  b.expect(b.taken.size() == 4, std::to_string(b.taken.size()) + " records, expected 4");
+  if (b.taken.size() >= 2) {
+    const Taken& a = b.taken[0];
+    const Taken& next = b.taken[1];
+    b.expect(a.record.final_window && a.record.rounds == 4 && !a.record.failed &&
+                 a.global_iteration == 0,
+             "window of 4 rounds not converged in iteration 0");
+    uint64_t end = a.valid_from - 2;
+    b.note("A0 start " + std::to_string(a.start) + " end " + std::to_string(end) + ", B0 start " +
+           std::to_string(next.start));
+    b.expect(next.start == end + 8, "next window not started at e + 8");
+  }
+
+  // full windows under a budget of 16 cycles
+  b.write_ok(kRegBudget, 16, "BUDGET");
+  b.set_ctrl(0);
+  auto more = bpd::measurements(kCheckType, sampler.sample(36, bpd::ErrorRates::uniform(0.003)));
+  b.send(more, 0, true, b.now() + 10, 1);
+  b.run(200);
+  size_t from = b.taken.size();
+  b.set_ctrl(kCtrlEnable);
+  b.drain(kDrainLimit, "the budget part");
+  b.expect(b.taken.size() == from + 2, "two budget records expected");
+  if (b.taken.size() == from + 2) {
+    const Taken& c0 = b.taken[from];
+    const Taken& c1 = b.taken[from + 1];
+    b.expect(c0.record.cause == kCauseBudget && c1.record.cause == kCauseBudget,
+             "cause budget expected");
+    b.expect(c0.start + 16 + 8 == c1.start, "second window not started at e + 8");
+    b.note("C0 start " + std::to_string(c0.start) + " C1 start " + std::to_string(c1.start) +
+           " latencies " + std::to_string(c0.cycle - c0.expected.beat_cycle) + " " +
+           std::to_string(c1.cycle - c1.expected.beat_cycle));
+  }
+  b.write_ok(kRegBudget, 0x1900, "BUDGET");
+  finish_case(b, "end");
+}
+
 Register registers("registers", test_registers);
 Register counters("counters", test_counters);
 Register single_errors("single_errors", test_single_errors);
@@ -1000,6 +1055,7 @@ Register ring_full("ring_full", test_ring_full);
 Register reset_mid_stream("reset_mid_stream", test_reset_mid_stream);
 Register stream("stream", test_stream);
 Register long_count("long_count", test_long_count);
+Register end_to_start("end_to_start", test_end_to_start);
 
 }  // namespace
 }  // namespace bpd_top
