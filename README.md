@@ -480,4 +480,4 @@ weakness found by reasoning.
 - The gate-level tests run six cases of the top-level list, one seed each, and the hand-worked
   records of the gate-level testbench are final windows only.
 - The top-level harnesses of the three blocks repeat their case-runner main and parts of their
-  benches, which could move into `dv/common`.
+  benches, and the gate-level testbenches their APB tasks, which could move into `dv/common`.
