@@ -39,13 +39,25 @@ TOP_TESTS ?= model-check top-test rfs-model-check rfs-top-test rfs-system-test \
 
 all: lint test elab
 
-# everything CI runs, one group after the other so that the heavy groups do not share the cores
-CI_GROUPS := "check-tools lint elab test" coverage formal formal-rfs formal-bpd \
-  "mutants-ufd mutants-rfs" mutants-bpd
+# CI runs every check in one make, the longest first. The proofs take one core each and start
+# before the rest, so that their time-outs hold on a loaded machine. Each list and build then
+# takes a quarter of the cores, and the mutants of a block run as many rows side by side, so
+# that the checks that run together fill the cores without crowding them.
+CI_JOBS := $(shell echo $$(( ($(NPROC) + 3) / 4 )))
+CI_GOALS := check-tools $(FORMAL_BY_TIME) top-coverage bpd-coverage mutants-bpd top-test \
+  mutants-rfs rfs-coverage formal formal-rfs formal-bpd test mutants-ufd lint elab
+CI_SETTINGS := HARNESS_JOBS=$(CI_JOBS) RFS_JOBS=$(CI_JOBS) BPD_JOBS=$(CI_JOBS) \
+  RFS_SYSTEM_JOBS=$(CI_JOBS) BPD_SYSTEM_JOBS=$(CI_JOBS) MUTANT_JOBS=$(CI_JOBS) \
+  RFS_MUTANT_RUNS=$(CI_JOBS) RFS_MUTANT_JOBS=$(CI_JOBS) \
+  BPD_MUTANT_RUNS=$(CI_JOBS) BPD_MUTANT_JOBS=$(CI_JOBS)
+
+# every mutant's copy compiles the same harness, so a compiler cache builds it once
+CI_CACHE := $(if $(shell command -v ccache),\
+  OBJCACHE=ccache CCACHE_DIR=$(CURDIR)/build/ccache CCACHE_BASEDIR=$(CURDIR))
+
 ci:
-	@status=0; for goals in $(CI_GROUPS); do \
-	  $(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target $$goals || status=1; \
-	done; exit $$status
+	@$(MAKE) --no-print-directory -k -j $(NPROC) --output-sync=target $(CI_SETTINGS) $(CI_CACHE) \
+	  $(CI_GOALS)
 
 lint: $(addprefix lint-,$(BUILDS)) lint-headers
 lint-%:

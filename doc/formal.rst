@@ -9,7 +9,7 @@ assertions, because the proofs read SystemVerilog through read_slang and take no
 sequences. The same properties run as concurrent assertions in the simulator. A proof either
 closes (proved) or holds to a stated depth from reset (bounded).
 
-``make formal`` runs every task below with a time-out of 300 s each, then runs the root-table
+``make formal`` runs every task below with the time-out listed for it, then runs the root-table
 checker on the unit testbench. A bounded task passes as bounded to its depth, a cover task as
 covered when it reaches every cover it holds, and a task that fails, times out or ends undecided
 fails the target.
@@ -150,46 +150,46 @@ empty, so under the contract (d) is reached through an abort.
 Tasks
 -----
 
-=============== ============ ======= ===== ======== ======== ===============================
-task            phases       initial depth engine   run time checks
+=============== ============ ======= ===== ======== ======== ======== ===============================
+task            phases       initial depth engine   run time time-out checks
                              values
-=============== ============ ======= ===== ======== ======== ===============================
-partition_root  GROW only    zero    16    smtbmc   187 s    f_root
+=============== ============ ======= ===== ======== ======== ======== ===============================
+partition_root  GROW only    zero    16    smtbmc   164 s    540 s    f_root
                                            bitwuzla
-partition_merge GROW only    zero    16    smtbmc   181 s    f_merge, f_flags, f_self
+partition_merge GROW only    zero    16    smtbmc   127 s    420 s    f_merge, f_flags, f_self
                                            bitwuzla
-lifecycle_root  every phase, zero    16    smtbmc   181 s    f_root
+lifecycle_root  every phase, zero    16    smtbmc   177 s    540 s    f_root
                 aborts                     bitwuzla
-lifecycle_merge every phase, zero    16    smtbmc   150 s    f_merge, f_flags, f_self
+lifecycle_merge every phase, zero    16    smtbmc   154 s    480 s    f_merge, f_flags, f_self
                 aborts                     bitwuzla
-progress        GROW only    free    27    abc bmc3 46 s     f_response_open, f_unite_bound
-control         every phase, free    28    abc bmc3 90 s     f_response_open, f_unite_bound,
-                aborts                                       f_abort_idle,
-                                                             f_no_response_after_abort
-cover           GROW only    zero    15    smtbmc   33 s     c_stale_follow, c_forward_both,
-                                           yices             c_forward_both_commit,
-                                                             c_same_root_one_cycle,
-                                                             c_cluster_of_three, c_two_hops
-cover_stale     GROW only,   zero    15    smtbmc   48 s     c_stale_root
+progress        GROW only    free    27    abc bmc3 45 s     180 s    f_response_open, f_unite_bound
+control         every phase, free    28    abc bmc3 72 s     240 s    f_response_open, f_unite_bound,
+                aborts                                                f_abort_idle,
+                                                                      f_no_response_after_abort
+cover           GROW only    zero    15    smtbmc   40 s     120 s    c_stale_follow, c_forward_both,
+                                           yices                      c_forward_both_commit,
+                                                                      c_same_root_one_cycle,
+                                                                      c_cluster_of_three, c_two_hops
+cover_stale     GROW only,   zero    15    smtbmc   32 s     120 s    c_stale_root
                 2 contexts                 yices
                 per lane
-cover_peel      every phase, zero    20    smtbmc   120 s    c_claim_during_find,
-                GUIDE 1                    yices             c_claim_during_path_find,
-                                                             c_peel_update
-cover_abort     SEED, GROW,  zero    19    smtbmc   122 s    c_queued_at_growth_end
+cover_peel      every phase, zero    20    smtbmc   87 s     300 s    c_claim_during_find,
+                GUIDE 1                    yices                      c_claim_during_path_find,
+                                                                      c_peel_update
+cover_abort     SEED, GROW,  zero    19    smtbmc   96 s     300 s    c_queued_at_growth_end
                 aborts,                    yices
                 GUIDE 2
-=============== ============ ======= ===== ======== ======== ===============================
+=============== ============ ======= ===== ======== ======== ======== ===============================
 
-Run times are wall-clock, measured with every formal task and the simulator checker running at once
-(``make -j8 formal``, 12 tasks and one simulation) on the 8-core development machine, where the
-whole target takes 3 minutes 26 seconds. A second run, with another job using two of the cores, gave
-the same times within 11 s and took 3 minutes 52 seconds. The data tasks start every flop without
-reset at zero (setundef -zero -init), because with free initial data the solver reaches far less
-depth within the time-out, and the cover tasks do the same. Note that this hides a use of
-uninitialized data from those tasks. The progress and control tasks keep free initial values. Each
-data task checks part of the four data assertions, because one task with all four reaches depth 16
-only in about 340 s.
+Run times are wall-clock. They were measured in ``make ci`` held to two cores (taskset) of the
+8-core development machine, with the tasks run two at a time, one core each, while other work
+loaded the other six cores to a load average of 10 to 14. The time-out of each task is three times
+its run time, rounded up to whole minutes, which leaves room for a task that shares its core. The
+data tasks start every flop without reset at zero (setundef -zero -init), because with free initial
+data the solver reaches far less depth within the time-out, and the cover tasks do the same. Note
+that this hides a use of uninitialized data from those tasks. The progress and control tasks keep
+free initial values. Each data task checks part of the four data assertions, because one task with
+all four reaches depth 16 only in about 340 s.
 
 Unite latency grows with the depth explored. At this size a bound of 14 cycles fails at step 23,
 when a unite whose two finds share one bank waits behind urgent write-backs and a second hop.
@@ -291,9 +291,9 @@ f_stamp_no_underflow    no timed record is taken without a timestamp
 f_record_reserved       no record enters a full output queue
 ======================= ===============================================================
 
-The task prove closes all four with abc pdr in 28 s. The task cover (smtbmc with yices,
-depth 40) reaches a full timestamp queue, a window that ends within 8 cycles of its budget, and
-a failed ready window that ends 32 or more cycles after its budget start.
+The task prove closes all four with abc pdr in 61 s (time-out 240 s). The task cover (smtbmc with
+yices, depth 40, 6 s, time-out 60 s) reaches a full timestamp queue, a window that ends within 8
+cycles of its budget, and a failed ready window that ends 32 or more cycles after its budget start.
 
 Checkers in the simulator
 =========================

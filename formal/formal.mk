@@ -1,27 +1,29 @@
 SBY ?= sby
-FORMAL_TIMEOUT ?= 300
 FORMAL_BUILD := build/formal
 
-# proofs as file:task; a bmc task passes as bounded to its depth, a prove task as proved
+# Proofs as file:task:time-out. The time-out is three times the wall time of the task measured
+# on two cores, rounded up to whole minutes. A bmc task passes as bounded to its depth, a prove
+# task as proved.
 FORMAL_PROOFS := \
-  formal/uf/sar_uf.sby:control \
-  formal/uf/sar_uf.sby:progress \
-  formal/uf/sar_uf.sby:partition_root \
-  formal/uf/sar_uf.sby:partition_merge \
-  formal/uf/sar_uf.sby:lifecycle_root \
-  formal/uf/sar_uf.sby:lifecycle_merge \
-  formal/uf/sar_uf.sby:cover \
-  formal/uf/sar_uf.sby:cover_stale \
-  formal/uf/sar_uf.sby:cover_peel \
-  formal/uf/sar_uf.sby:cover_abort \
-  formal/seq/sar_seq.sby:prove \
-  formal/seq/sar_seq.sby:cover
+  formal/uf/sar_uf.sby:control:240 \
+  formal/uf/sar_uf.sby:progress:180 \
+  formal/uf/sar_uf.sby:partition_root:540 \
+  formal/uf/sar_uf.sby:partition_merge:420 \
+  formal/uf/sar_uf.sby:lifecycle_root:540 \
+  formal/uf/sar_uf.sby:lifecycle_merge:480 \
+  formal/uf/sar_uf.sby:cover:120 \
+  formal/uf/sar_uf.sby:cover_stale:120 \
+  formal/uf/sar_uf.sby:cover_peel:300 \
+  formal/uf/sar_uf.sby:cover_abort:300 \
+  formal/seq/sar_seq.sby:prove:240 \
+  formal/seq/sar_seq.sby:cover:60
 
 include formal/rfs/rfs_formal.mk
 include formal/bpd/bpd_formal.mk
 
 formal_file = $(word 1,$(subst :, ,$(1)))
 formal_task = $(word 2,$(subst :, ,$(1)))
+formal_timeout = $(word 3,$(subst :, ,$(1)))
 formal_name = $(basename $(notdir $(call formal_file,$(1))))_$(call formal_task,$(1))
 formal_option = $(shell sed -n 's/^$(call formal_task,$(1)): *$(2) *//p' $(call formal_file,$(1)))
 formal_mode = $(call formal_option,$(1),mode)
@@ -37,8 +39,6 @@ FORMAL_TARGETS_BPD := $(foreach proof,$(FORMAL_PROOFS_BPD),formal-$(call formal_
 .PHONY: formal formal-sva formal-rfs formal-sva-rfs formal-bpd formal-sva-bpd $(FORMAL_TARGETS) \
   $(FORMAL_TARGETS_RFS) $(FORMAL_TARGETS_BPD)
 
-# each block's proofs run as a group of their own, so that they do not share the cores and time
-# out for it
 formal: $(FORMAL_TARGETS) formal-sva
 formal-rfs: $(FORMAL_TARGETS_RFS) formal-sva-rfs
 formal-bpd: $(FORMAL_TARGETS_BPD) formal-sva-bpd
@@ -48,13 +48,18 @@ define formal_rule
 formal-$(call formal_name,$(1)):
 	$$(call checked,formal $(call formal_name,$(1)) $(call formal_result,$(1)),\
 	  $(FORMAL_BUILD)/$(call formal_name,$(1)).log,\
-	  timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(abspath $(FORMAL_BUILD)/$(call formal_name,$(1))) \
+	  timeout $(call formal_timeout,$(1)) $(SBY) -f -d $(abspath $(FORMAL_BUILD)/$(call formal_name,$(1))) \
 	    $(call formal_file,$(1)) $(call formal_task,$(1)) && \
 	  grep -q '^PASS' $(FORMAL_BUILD)/$(call formal_name,$(1))/status)
 	@echo "  $(call formal_name,$(1)): $$$$(cut -d ' ' -f 3 $(FORMAL_BUILD)/$(call formal_name,$(1))/status) s"
 endef
 
-$(foreach proof,$(FORMAL_PROOFS) $(FORMAL_PROOFS_RFS) $(FORMAL_PROOFS_BPD),$(eval $(call formal_rule,$(proof))))
+FORMAL_ALL := $(FORMAL_PROOFS) $(FORMAL_PROOFS_RFS) $(FORMAL_PROOFS_BPD)
+$(foreach proof,$(FORMAL_ALL),$(eval $(call formal_rule,$(proof))))
+
+# every proof target, the longest time-out first
+FORMAL_BY_TIME := $(shell printf '%s\n' $(foreach proof,$(FORMAL_ALL),\
+  $(call formal_timeout,$(proof)):formal-$(call formal_name,$(proof))) | sort -t: -k1,1nr -s | cut -d: -f2)
 
 # the checker of the root-table proof properties on the unit testbench
 formal-sva:

@@ -17,8 +17,8 @@ also assert invariants that tie their ghost state to the state of the unit, so t
 closes. Each property also runs as a concurrent assertion in the simulator (see Checkers in the
 simulator).
 
-``make formal-bpd`` runs every task listed in ``formal/bpd/bpd_formal.mk`` with a time-out of
-300 s, and the checkers in the simulator. The reset is held in the first cycle only.
+``make formal-bpd`` runs every task listed in ``formal/bpd/bpd_formal.mk`` with the time-out given
+for it under Tasks, and the checkers in the simulator. The reset is held in the first cycle only.
 
 Ring and window queue
 =====================
@@ -277,24 +277,25 @@ cover
 
 A cover step counts from reset, which is step 0. The depth of a proved task is the number of
 steps in its induction. The ingest cover tasks are run with the assertions removed, which the
-proved tasks hold. Wall-clock run times, measured one task after another beside the simulations of
-other work at a load average of about 3 on the 8 cores:
+proved tasks hold. Run times are wall-clock. They were measured on two cores (taskset) of the
+8-core development machine, with the tasks run two at a time, one core each, at a load average of
+about 2. The time-out of each task is three times its run time, rounded up to whole minutes.
 
-============================== ========
-task                           run time
-============================== ========
-sar_bpd_ingest prove_count     28 s
-sar_bpd_ingest prove_queue     18 s
-sar_bpd_ingest prove_read      17 s
-sar_bpd_ingest prove_round     37 s
-sar_bpd_ingest prove_window    3 s
-sar_bpd_ingest cover           2 s
-sar_bpd_ingest cover_full      11 s
-sar_bpd_seq prove              1 s
-sar_bpd_seq cover              1 s
-sar_bpd_check_node prove       1 s
-sar_bpd_check_node cover       1 s
-============================== ========
+============================== ======== ========
+task                           run time time-out
+============================== ======== ========
+sar_bpd_ingest prove_count     37 s     120 s
+sar_bpd_ingest prove_queue     15 s     60 s
+sar_bpd_ingest prove_read      20 s     60 s
+sar_bpd_ingest prove_round     53 s     180 s
+sar_bpd_ingest prove_window    5 s      60 s
+sar_bpd_ingest cover           4 s      60 s
+sar_bpd_ingest cover_full      14 s     60 s
+sar_bpd_seq prove              1 s      60 s
+sar_bpd_seq cover              3 s      60 s
+sar_bpd_check_node prove       2 s      60 s
+sar_bpd_check_node cover       1 s      60 s
+============================== ======== ========
 
 Checkers in the simulator
 =========================

@@ -17,8 +17,8 @@ its ghost state to the state of the unit, so that the induction closes. These in
 proved with the properties or in a task of their own. Each property also runs as a concurrent assertion in the
 simulator (see Checkers in the simulator).
 
-``make formal-rfs`` runs every task listed in ``formal/rfs/rfs_formal.mk`` with a time-out of
-300 s. The reset is held in the first cycle only.
+``make formal-rfs`` runs every task listed in ``formal/rfs/rfs_formal.mk`` with the time-out given
+for it under Tasks. The reset is held in the first cycle only.
 
 Event queues
 ============
@@ -353,34 +353,32 @@ cover                                                                 c_upper_do
 =================== ============= ================ ===== ============ ==========================
 
 A cover step counts from reset, which is step 0. The induction depth of a proved smtbmc task is
-the number of steps in its induction. Wall-clock run times, measured with 4 to 8 other formal
-runs and the simulations of other work sharing the 8 cores:
+the number of steps in its induction. Run times are wall-clock. They were measured in ``make ci``
+held to two cores (taskset) of the 8-core development machine, with the tasks run two at a time,
+one core each, while other work loaded the other six cores to a load average of about 10. The
+time-out of each task is three times its run time, rounded up to whole minutes.
 
-================================ ========
-task                             run time
-================================ ========
-sar_rfs_event prove_ports_all    45 s
-sar_rfs_event bmc_order          93 s
-sar_rfs_event prove_order        703 s
-sar_rfs_event prove_watched      25 s
-sar_rfs_event cover              52 s
-sar_rfs_round prove              44 s
-sar_rfs_round cover              48 s
-sar_rfs_core prove               47 s
-sar_rfs_core cover               5 s
-sar_rfs_round_queue prove        12 s
-sar_rfs_round_queue cover        17 s
-sar_rfs_core_cursor prove        30 s
-sar_rfs_core_cursor cover        4 s
-================================ ========
-
-The round queue and cursor distance tasks were measured one after another beside a simulator
-build and the work of others, at a load average of about 7 on the 8 cores.
+================================ ======== ========
+task                             run time time-out
+================================ ======== ========
+sar_rfs_event prove_ports_all    54 s     180 s
+sar_rfs_event bmc_order          121 s    420 s
+sar_rfs_event prove_watched      31 s     120 s
+sar_rfs_event cover              46 s     180 s
+sar_rfs_round prove              27 s     120 s
+sar_rfs_round cover              21 s     120 s
+sar_rfs_core prove               29 s     120 s
+sar_rfs_core cover               4 s      60 s
+sar_rfs_round_queue prove        15 s     60 s
+sar_rfs_round_queue cover        19 s     60 s
+sar_rfs_core_cursor prove        36 s     120 s
+sar_rfs_core_cursor cover        4 s      60 s
+================================ ======== ========
 
 The ordering invariants close by k-induction of depth 2 with bitwuzla (prove_order), but only in
-703 s, beyond the time-out, so ``make formal-rfs`` runs them as the bounded task bmc_order. With
-prove_order run by hand, prove_watched holds without conditions. Yices, boolector and abc pdr did
-not close prove_order within 10 minutes. The same invariants run in the simulator as a_horizon,
+703 s, so ``make formal-rfs`` runs them as the bounded task bmc_order. With prove_order run by
+hand, prove_watched holds without conditions. Yices, boolector and abc pdr did not close
+prove_order within 10 minutes. The same invariants run in the simulator as a_horizon,
 a_strictly_increasing and a_pointers of sar_rfs_event_chk.
 
 Checkers in the simulator

@@ -1,14 +1,14 @@
-# sequencer proofs as file:task, for FORMAL_PROOFS in formal/formal.mk
+# sequencer proofs as file:task:time-out, for FORMAL_PROOFS in formal/formal.mk
 FORMAL_PROOFS_RFS := \
-  formal/rfs/sar_rfs_event.sby:prove_ports_all \
-  formal/rfs/sar_rfs_event.sby:bmc_order \
-  formal/rfs/sar_rfs_event.sby:prove_watched \
-  formal/rfs/sar_rfs_event.sby:cover \
-  formal/rfs/sar_rfs_round.sby:prove \
-  formal/rfs/sar_rfs_round.sby:cover \
-  formal/rfs/sar_rfs_round_queue.sby:prove \
-  formal/rfs/sar_rfs_round_queue.sby:cover \
-  formal/rfs/sar_rfs_core.sby:prove \
-  formal/rfs/sar_rfs_core.sby:cover \
-  formal/rfs/sar_rfs_core_cursor.sby:prove \
-  formal/rfs/sar_rfs_core_cursor.sby:cover
+  formal/rfs/sar_rfs_event.sby:prove_ports_all:180 \
+  formal/rfs/sar_rfs_event.sby:bmc_order:420 \
+  formal/rfs/sar_rfs_event.sby:prove_watched:120 \
+  formal/rfs/sar_rfs_event.sby:cover:180 \
+  formal/rfs/sar_rfs_round.sby:prove:120 \
+  formal/rfs/sar_rfs_round.sby:cover:120 \
+  formal/rfs/sar_rfs_round_queue.sby:prove:60 \
+  formal/rfs/sar_rfs_round_queue.sby:cover:60 \
+  formal/rfs/sar_rfs_core.sby:prove:120 \
+  formal/rfs/sar_rfs_core.sby:cover:60 \
+  formal/rfs/sar_rfs_core_cursor.sby:prove:120 \
+  formal/rfs/sar_rfs_core_cursor.sby:cover:60
