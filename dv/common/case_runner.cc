@@ -116,6 +116,8 @@ bool parse_command(int argc, char** argv, Command* out) {
       out->logs = argv[++k];
     } else if (arg == "--tests") {
       out->names = true;
+    } else if (arg == "--stop") {
+      out->stop = true;
     } else if (arg[0] == '+' || arg.find('=') != std::string::npos) {
       out->extra.push_back(arg);
     } else {
@@ -233,7 +235,9 @@ int run_list(const Runner& runner, const Command& command) {
   size_t next = 0;
   std::vector<Job> running;
   while (next < cases.size() || !running.empty()) {
-    while (next < cases.size() && static_cast<int>(running.size()) < command.jobs) {
+    // with --stop no case starts after a failure, as for a mutant, which one failure kills
+    while (next < cases.size() && static_cast<int>(running.size()) < command.jobs &&
+           !(command.stop && failed > 0)) {
       const auto& [c, at] = cases[next];
       Job job;
       job.result.test = c;
@@ -269,6 +273,11 @@ int run_list(const Runner& runner, const Command& command) {
       break;
     }
     if (!reaped) std::this_thread::sleep_for(std::chrono::milliseconds(20));
+    if (command.stop && failed > 0 && running.empty()) break;
+  }
+
+  if (next < cases.size()) {
+    std::printf("stopped after a failure, %zu cases not run\n", cases.size() - next);
   }
 
   if (cases.empty() && broken == 0) {

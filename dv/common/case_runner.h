@@ -42,6 +42,7 @@ struct Command {
   uint64_t seed = 1;
   int jobs = 1;
   bool names = false;
+  bool stop = false;
   std::vector<std::string> extra;
 };
 

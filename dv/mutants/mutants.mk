@@ -22,7 +22,7 @@ RFS_MUTANT_JOBS ?= 2
 .PHONY: rfs-mutant-test
 rfs-mutant-test:
 	@$(MAKE) --no-print-directory rfs-top-test RFS_LABEL='rfs mutant' RFS_SIM_BUILD=build/rfs_mutant \
-	  RFS_JOBS=$(RFS_MUTANT_JOBS)
+	  RFS_JOBS=$(RFS_MUTANT_JOBS) RFS_ARGS=--stop
 
 # the decoder's rows run its top-level list on the X-type build, several mutants side by side
 BPD_MUTANT_RUNS ?= $(shell echo $$(( ($(NPROC) + 1) / 2 )))
@@ -33,7 +33,7 @@ mutants-bpd:
 .PHONY: bpd-mutant-test
 bpd-mutant-test:
 	@$(MAKE) --no-print-directory bpd-top-test-0 BPD_SIM_BUILD=build/bpd_mutant \
-	  BPD_JOBS=$(BPD_MUTANT_JOBS)
+	  BPD_JOBS=$(BPD_MUTANT_JOBS) BPD_ARGS=--stop
 
 mutants-draw:
 	@$(PYTHON) dv/mutants/draw.py
