@@ -26,11 +26,13 @@ Running
 -------
 
 Every row runs the make target ``bpd-mutant-test``, which builds the top-level harness of the
-X-type decoder on the simulator in the copy and runs the whole top-level list with two jobs. A case
-fails on a pin that differs from the model, a failed assertion of a bound checker, a failed check of
-its own or its cycle watchdog, and any of these is a kill. A case that the harness ends on
-wall-clock time, or a build that fails, is no kill. ``make mutants-bpd`` runs the rows of the units
-in ``BPD_MUTANT_UNITS``, several copies at once.
+X-type decoder on the simulator in the copy and runs the top-level list with two jobs. A case fails
+on a pin that differs from the model, a failed assertion of a bound checker, a failed check of its
+own or its cycle watchdog, and any of these is a kill. A case that the harness ends on wall-clock
+time, or a build that fails, is no kill. No case starts after the first failure (the option
+``--stop`` of the case runner), because one failure decides the row, so a case ended on wall-clock
+time also ends the list and leaves the row unkilled. ``make mutants-bpd`` runs the rows of the
+units in ``BPD_MUTANT_UNITS``, several copies at once.
 
 Results
 -------

@@ -27,26 +27,28 @@ Running
 -------
 
 Every row runs the make target ``rfs-mutant-test``, which builds the top-level harness once on the
-simulator in the copy and runs the whole top-level list with two jobs. A case fails on a pin that
-differs from the model, a failed assertion of a bound checker, a failed check of its own or its
-cycle watchdog, and any of these is a kill. A case that the harness ends on wall-clock time, or a
-build that fails, is no kill. ``make mutants-rfs`` runs the rows of the units in
+simulator in the copy and runs the top-level list with two jobs. A case fails on a pin that differs
+from the model, a failed assertion of a bound checker, a failed check of its own or its cycle
+watchdog, and any of these is a kill. A case that the harness ends on wall-clock time, or a build
+that fails, is no kill. No case starts after the first failure (the option ``--stop`` of the case
+runner), because one failure decides the row, so a case ended on wall-clock time also ends the list
+and leaves the row unkilled. ``make mutants-rfs`` runs the rows of the units in
 ``RFS_MUTANT_UNITS``, several copies at once.
 
 Results
 -------
 
-=============  =======  ========  =======================
-Unit           Control  Datapath  outcome
-=============  =======  ========  =======================
-sar_rfs_core   6        3         8 killed, 1 proved equal
-sar_rfs_csr    7        4         10 killed, 1 proved equal
-sar_rfs_disc   0        2         1 killed, 1 proved equal
-sar_rfs_round  2        3         5 killed
-sar_rfs_frame  0        2         2 killed
-sar_rfs_result 0        1         1 killed
-sar_rfs_event  0        0         none drawn
-=============  =======  ========  =======================
+==============  =======  ========  =======================
+Unit            Control  Datapath  outcome
+==============  =======  ========  =======================
+sar_rfs_core    6        3         8 killed, 1 proved equal
+sar_rfs_csr     7        4         10 killed, 1 proved equal
+sar_rfs_disc    0        2         1 killed, 1 proved equal
+sar_rfs_round   2        3         5 killed
+sar_rfs_frame   0        2         2 killed
+sar_rfs_result  0        1         1 killed
+sar_rfs_event   0        0         none drawn
+==============  =======  ========  =======================
 
 The live rows, the two retired ones aside, are 15 control and 15 datapath rows. 27 are killed by
 ``make mutants-rfs``, and three survivors are proved equal to the product from reset by SymbiYosys
