@@ -331,13 +331,14 @@ check type N``.
 ============== ================== ================== ================== ======
 measure        check type 0       check type 1       merged             target
 ============== ================== ================== ================== ======
-lines          950 of 950 (100%)  950 of 950 (100%)  950 of 950 (100%)  90%
+lines          951 of 951 (100%)  951 of 951 (100%)  951 of 951 (100%)  90%
 branches       457 of 457 (100%)  457 of 457 (100%)  457 of 457 (100%)  90%
 cover points   53 of 53 hit       53 of 53 hit       53 of 53 hit       all
 ============== ================== ================== ================== ======
 
-The figures are those of ``make -j2 BPD_JOBS=2 bpd-coverage``, in which the 21 cases of the list
-passed on both types. The run took 32 minutes on three cores shared with other jobs. The two
+The figures are those of ``make ci`` in ``.ci/run`` on the RTL of commit c1123b1, in which the 22
+cases of the list passed on both types. An earlier run of ``make -j2 BPD_JOBS=2 bpd-coverage``
+took 32 minutes on three cores shared with other jobs. The two
 builds ran side by side and took 30 and 31 minutes, and the list took 44 seconds on check type 1
 and 36 seconds on check type 0. Two behaviours of the specification that no case reaches are
 the saturation of a counter at 0xFFFFFFFF, which needs 2^32 events, and a run that continues from

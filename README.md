@@ -8,6 +8,12 @@ belief-propagation decoder Sarissa-BPD (top `sar_bpd`, documents in `doc/bpd/`).
 checks of all three, and `.ci/run` installs what they need and calls it. Which tool runs each step,
 and their versions, are in `tools/README.rst`.
 
+`make ci` runs every check in one make, the proofs first, each with a time-out of three times its
+measured time, and sizes the jobs of each list, build and mutant run to a quarter of the cores. A
+mutant's list stops at its first failed case. On a clean clone of commit 281a4bc with an empty
+HOME, `.ci/run` passed 92 checks, with none failed, in 2,305 s on 8 cores, while two other runs of
+the checks shared the machine for part of that time. Its processes took 11,159 s of CPU time.
+
 # Sarissa-UFD
 
 Sarissa-UFD is a streaming weighted union-find decoder for one check type of a distance-13 rotated
@@ -416,7 +422,8 @@ those of the RTL before them, and the performance figures are unchanged.
 
 ## Measured results
 
-The figures are of the RTL of commit c1123b1.
+The figures are of the RTL of commit c1123b1. Coverage, mutants and the memory experiments were
+measured by `.ci/run` on a clean clone of commit 281a4bc, which holds that RTL.
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -432,7 +439,7 @@ The figures are of the RTL of commit c1123b1.
 | 99.9th-percentile latency at 0.3% and at 1%, Z | 3,251 and 5,195 cycles | none | `bpd-top-perf` |
 | windows at 1% matching the model or flagged failed, X and Z | 2,000 and 2,000 of 2,000 | all | `bpd-top-perf` |
 | logical outcomes of the memory experiments against the sampled errors | 5 of 5 runs | all | `bpd-system-test` |
-| line coverage of the decoder's RTL by the top-level list, X, Z and merged | 100% (950 of 950) each | 90% | `bpd-coverage` |
+| line coverage of the decoder's RTL by the top-level list, X, Z and merged | 100% (951 of 951) each | 90% | `bpd-coverage` |
 | branch coverage, X, Z and merged | 100% (457 of 457) each | 90% | `bpd-coverage` |
 | test-plan cover points hit, X, Z and merged | 53 of 53 each | all | `bpd-coverage` |
 | mutants killed | 28 killed, 2 waived | all killed or proved equal, at most 2 waived | `mutants-bpd` |
@@ -479,5 +486,9 @@ weakness found by reasoning.
   are reached by the top test long_count.
 - The gate-level tests run six cases of the top-level list, one seed each, and the hand-worked
   records of the gate-level testbench are final windows only.
+- The whole `.ci/run` has not been timed on a machine of 2 cores. Its CPU time of 11,159 s puts
+  such a run at 93 minutes at the least, which is under the 120 minutes that CI allows but not well
+  under it. The mutant runs (about half of the CPU time) and the four Verilator coverage builds are
+  the largest parts.
 - The top-level harnesses of the three blocks repeat their case-runner main and parts of their
   benches, and the gate-level testbenches their APB tasks, which could move into `dv/common`.
