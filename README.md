@@ -488,7 +488,8 @@ weakness found by reasoning.
   records of the gate-level testbench are final windows only.
 - The whole `.ci/run` has not been timed on a machine of 2 cores. Its CPU time of 11,159 s puts
   such a run at 93 minutes at the least, which is under the 120 minutes that CI allows but not well
-  under it. The mutant runs (about half of the CPU time) and the four Verilator coverage builds are
+  under it. A run of commit 8e8f6e8 on two cores of this machine, with other work beside it, had
+  passed 87 of the 92 checks, none failed, when it was stopped at 5,308 s. The mutant runs (about half of the CPU time) and the four Verilator coverage builds are
   the largest parts.
 - The top-level harnesses of the three blocks repeat their case-runner main and parts of their
   benches, and the gate-level testbenches their APB tasks, which could move into `dv/common`.
