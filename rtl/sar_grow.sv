@@ -61,6 +61,7 @@ module sar_grow
   logic [Buckets-1:0] lane_filled[Lanes];
   logic signed [DeltaWidth-1:0] lane_delta[Lanes];
   logic [Lanes-1:0] lane_reopen;
+  logic [Lanes-1:0] lane_room;
   logic [Lanes-1:0] lane_overflow;
   logic [Lanes-1:0] lane_insert_valid;
   logic [Lanes-1:0] lane_insert_ready;
@@ -103,11 +104,12 @@ module sar_grow
   logic [LaneWidth-1:0] query_hold_lane_q;
   tag_t query_tag_q;
   logic spread_busy;
+  logic spread_overflow;
 
   // A failure of this unit only stops its steps and seeding. Requests already presented stay
   // valid until the abort, because the other units hold them to the handshake until then.
   assign drop = ctrl.abort || aborted_q;
-  assign failed = lane_overflow != '0;
+  assign failed = spread_overflow || lane_overflow != '0;
   assign lanes_busy = lane_busy != '0;
 
   // lanes
@@ -153,6 +155,7 @@ module sar_grow
         .bucket_filled(lane_filled[i]),
         .active_delta(lane_delta[i]),
         .reopen(lane_reopen[i]),
+        .room(lane_room[i]),
         .overflow(lane_overflow[i])
     );
 
@@ -201,6 +204,8 @@ module sar_grow
       .insert_valid(lane_insert_valid),
       .insert_ready(lane_insert_ready),
       .insert_data(lane_insert_data),
+      .lane_room(lane_room),
+      .overflow(spread_overflow),
       .busy(spread_busy)
   );
 

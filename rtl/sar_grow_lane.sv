@@ -48,6 +48,7 @@ module sar_grow_lane
     output logic [Buckets-1:0] bucket_filled,
     output logic signed [DeltaWidth-1:0] active_delta,
     output logic reopen,
+    output logic room,
     output logic overflow
 );
 
@@ -168,6 +169,10 @@ module sar_grow_lane
   logic [InsertPtrWidth:0] insert_count_q;
   logic insert_push;
   logic insert_pop;
+
+  // free entries that no queued edge has claimed
+  logic [EntryCountWidth-1:0] unclaimed_q;
+  logic [EntryCountWidth-1:0] unclaimed_next;
 
   // retire
   logic retire_turn_q;
@@ -477,6 +482,25 @@ module sar_grow_lane
       end
       insert_count_q <= insert_count_q + (InsertPtrWidth + 1)'(insert_push) -
           (InsertPtrWidth + 1)'(insert_pop);
+    end
+  end
+
+  // An edge claims its entry when the lane takes it into the insert queue, so that the spread
+  // never hands a lane more edges than it has free entries.
+  always_comb begin
+    unclaimed_next = unclaimed_q + EntryCountWidth'(retire_free) - EntryCountWidth'(insert_push);
+    if (retire_job_go && retire_alloc) begin
+      unclaimed_next = unclaimed_next - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      unclaimed_q <= EntryCountWidth'(LaneEntries);
+      room <= 1'b1;
+    end else begin
+      unclaimed_q <= unclaimed_next;
+      room <= unclaimed_next != '0;
     end
   end
 

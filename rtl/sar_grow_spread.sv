@@ -16,7 +16,9 @@ module sar_grow_spread
     output logic    [Lanes-1:0] insert_valid,
     input  logic    [Lanes-1:0] insert_ready,
     output insert_t             insert_data [Lanes],
+    input  logic    [Lanes-1:0] lane_room,
 
+    output logic overflow,
     output logic busy
 );
 
@@ -56,11 +58,13 @@ module sar_grow_spread
   rank_t left_q;
   rank_t left_next;
   rank_t base_q;
-  logic [Lanes-1:0] pick_valid;
   pick_t pick_index[Lanes];
   logic [LaneWidth-1:0] rotate_q;
   logic [LaneWidth-1:0] pick_lane[Lanes];
-  logic [LaneWidth:0] pick_count;
+  logic [LaneWidth-1:0] pick_rank[Lanes];
+  logic [Lanes-1:0] pick_take;
+  rank_t room_count;
+  logic [LaneWidth-1:0] pick_count;
   logic all_ready;
   logic head_present;
   logic accept;
@@ -109,44 +113,57 @@ module sar_grow_spread
     end
   end
 
-  // Up to one edge per lane and cycle, lanes taken in turn. An accepted cycle hands out the next
-  // Lanes ranks from base_q, and left_q counts the edges still to go.
+  // Up to one edge per lane and cycle, lanes taken in turn from rotate_q. A lane whose free
+  // entries are all claimed is passed over, so that the store fills up whole before an edge finds
+  // no entry. An accepted cycle hands out the next room_count ranks from base_q, and left_q counts
+  // the edges still to go.
   always_comb begin
+    logic [LaneWidth-1:0] rank;
+    rank = '0;
+    room_count = '0;
+    for (int p = 0; p < Lanes; p++) begin
+      pick_lane[p] = rotate_q + LaneWidth'(p);
+      pick_rank[p] = rank;
+      pick_take[p] = lane_room[pick_lane[p]] && left_q > rank_t'(rank);
+      if (lane_room[pick_lane[p]]) begin
+        rank = rank + 1'b1;
+        room_count = room_count + 1'b1;
+      end
+    end
     for (int k = 0; k < Lanes; k++) begin
-      pick_valid[k] = left_q > rank_t'(k);
       pick_index[k] = '0;
       for (int i = 0; i < IncidentSlots; i++) begin
         if (head_q.fresh[i] && rank_q[i] == base_q + rank_t'(k)) begin
           pick_index[k] = pick_index[k] | pick_t'(i);
         end
       end
-      pick_lane[k] = rotate_q + LaneWidth'(k);
     end
   end
 
+  // rotate_q moves past the last lane that takes an edge
   always_comb begin
     all_ready  = 1'b1;
     pick_count = '0;
-    for (int k = 0; k < Lanes; k++) begin
-      if (pick_valid[k]) begin
-        all_ready  = all_ready && insert_ready[pick_lane[k]];
-        pick_count = pick_count + 1'b1;
+    for (int p = 0; p < Lanes; p++) begin
+      if (pick_take[p]) begin
+        all_ready  = all_ready && insert_ready[pick_lane[p]];
+        pick_count = LaneWidth'(p + 1);
       end
     end
   end
 
-  assign accept = pick_valid != '0 && all_ready && !drop;
-  assign pop = head_present && !drop && (left_q == '0 || (accept && left_q <= rank_t'(Lanes)));
+  assign accept = pick_take != '0 && all_ready && !drop;
+  assign pop = head_present && !drop && (left_q == '0 || (accept && left_q <= room_count));
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       insert_valid[l] = 1'b0;
       insert_data[l]  = head_q.edges[0];
     end
-    for (int k = 0; k < Lanes; k++) begin
-      if (pick_valid[k] && accept) begin
-        insert_valid[pick_lane[k]] = 1'b1;
-        insert_data[pick_lane[k]]  = head_q.edges[pick_index[k]];
+    for (int p = 0; p < Lanes; p++) begin
+      if (pick_take[p] && accept) begin
+        insert_valid[pick_lane[p]] = 1'b1;
+        insert_data[pick_lane[p]]  = head_q.edges[pick_index[pick_rank[p]]];
       end
     end
   end
@@ -178,12 +195,21 @@ module sar_grow_spread
         left_q <= left_next;
         base_q <= '0;
       end else if (accept) begin
-        left_q <= left_q - rank_t'(Lanes);
-        base_q <= base_q + rank_t'(Lanes);
+        left_q <= left_q - room_count;
+        base_q <= base_q + room_count;
       end
       if (accept) begin
-        rotate_q <= rotate_q + LaneWidth'(pick_count);
+        rotate_q <= rotate_q + pick_count;
       end
+    end
+  end
+
+  // an edge is waiting and every free entry of the store is claimed
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || drop) begin
+      overflow <= 1'b0;
+    end else begin
+      overflow <= head_present && left_q != '0 && lane_room == '0;
     end
   end
 

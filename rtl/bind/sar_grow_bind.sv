@@ -58,7 +58,9 @@ bind sar_grow sar_grow_chk u_grow_chk (
       g_lane[2].u_lane.alloc_fail,
       g_lane[1].u_lane.alloc_fail,
       g_lane[0].u_lane.alloc_fail
-    })
+    }),
+    .lane_room(lane_room),
+    .store_full(spread_overflow)
 );
 
 bind sar_grow_lane sar_grow_lane_chk #(
@@ -75,6 +77,9 @@ bind sar_grow_lane sar_grow_lane_chk #(
     .insert_count(int'(insert_count_q)),
     .alloc_fail(alloc_fail),
     .overflow(overflow),
+    .free_entries(LaneEntries - int'(u_walk.bump_q) + int'(u_walk.stack_q)),
+    .unclaimed(int'(unclaimed_q)),
+    .room(room),
     .uf_rsp_hit(uf_rsp_hit),
     .uf_rsp_expected(job_q[uf_rsp_job].busy &&
                      (uf_rsp_which ? job_q[uf_rsp_job].wait_b : job_q[uf_rsp_job].wait_a)),

@@ -51,7 +51,9 @@ module sar_grow_chk
     input logic [Lanes-1:0][EntryCountWidth-1:0] lane_bump,
     input logic [Lanes-1:0][EntryCountWidth-1:0] lane_stack,
     input logic [CountWidth-1:0] active_count,
-    input logic [Lanes-1:0] alloc_fail
+    input logic [Lanes-1:0] alloc_fail,
+    input logic [Lanes-1:0] lane_room,
+    input logic store_full
 );
 
   int unsigned failures = 0;
@@ -254,6 +256,24 @@ module sar_grow_chk
   else begin
     failures++;
     $error("no free entry, and fail_edge was not raised");
+  end
+
+  // an edge finds no entry only once every lane has claimed all of its own
+  a_store_full_reported :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || abort)
+      store_full && !halted |=> fail_edge)
+  else begin
+    failures++;
+    $error("the store is full, and fail_edge was not raised");
+  end
+
+  a_store_full_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || abort) store_full |-> $past(
+      lane_room == '0
+  ))
+  else begin
+    failures++;
+    $error("store full reported while a lane had room");
   end
 
   a_count_positive :

@@ -17,6 +17,9 @@ module sar_grow_lane_chk
 
     input logic alloc_fail,
     input logic overflow,
+    input int unsigned free_entries,
+    input int unsigned unclaimed,
+    input logic room,
 
     input logic uf_rsp_hit,
     input logic uf_rsp_expected,
@@ -49,6 +52,30 @@ module sar_grow_lane_chk
   else begin
     failures++;
     $error("allocation failed without overflow");
+  end
+
+  // every queued edge holds a claim on one free entry
+  a_claims_counted :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop)
+      unclaimed + insert_count == free_entries)
+  else begin
+    failures++;
+    $error("%0d free entries, %0d queued edges, but %0d unclaimed", free_entries, insert_count,
+           unclaimed);
+  end
+
+  a_room_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop) room == (unclaimed != 0))
+  else begin
+    failures++;
+    $error("room reads %0b with %0d unclaimed entries", room, unclaimed);
+  end
+
+  a_alloc_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop) !alloc_fail)
+  else begin
+    failures++;
+    $error("an allocation found no free entry in its lane");
   end
 
   a_take_quiet :

@@ -24,6 +24,7 @@ module tb_grow;
   int unsigned peak_used = 0;
   bit done_seen = 1'b0;
   int unsigned dealt[Lanes];
+  bit lane_short;
   int unsigned deal_spread = 0;
   int unsigned deal_spread_max = 0;
   uf_op_e sent_op[Lanes][1<<TagWidth];
@@ -112,14 +113,17 @@ module tb_grow;
     end
   end
 
-  // Each lane holds a quarter of the store, so the edges of the responses are dealt to the lanes
-  // in turn and no lane may run more than one edge ahead of another.
+  // The edges of the responses are dealt to the lanes in turn, so while every lane has an
+  // unclaimed entry no lane may run more than one edge ahead of another. Once a lane has claimed
+  // all of its entries it is passed over, and the counts are no longer compared.
   always @(posedge clk) begin
     int unsigned most;
     int unsigned least;
     if (ctrl.clear === 1'b1) begin
       foreach (dealt[i]) dealt[i] = 0;
+      lane_short = 1'b0;
     end else begin
+      if (u_dut.lane_room !== '1) lane_short = 1'b1;
       foreach (dealt[i]) begin
         if (u_dut.lane_insert_valid[i] === 1'b1) dealt[i]++;
       end
@@ -130,7 +134,7 @@ module tb_grow;
       if (dealt[i] > most) most = dealt[i];
       if (dealt[i] < least) least = dealt[i];
     end
-    if (most - least > deal_spread) deal_spread = most - least;
+    if (!lane_short && most - least > deal_spread) deal_spread = most - least;
   end
 
   // A union of an active cluster with an inactive one of two or more vertices reopens that
