@@ -96,10 +96,20 @@ A window opens when open_req is high, no window is open and the output queue has
 Growth lanes
 ============
 
-Each of the four growth lanes owns a quarter of the boundary-edge store. New candidate edges are
-dealt to the lanes in turn, so the counts of edges the lanes have received since the last clear
-differ by at most one, and a window cannot run out of store entries in one lane while the others
-have room for more than a few entries.
+Each of the four growth lanes keeps its lists in a bank of its own, a quarter of the
+boundary-edge store, so that the lanes walk their lists side by side. Entries enter a lane only
+through its insert queue: a pending vertex reuses the entry of the grown edge that clustered it,
+and a grown edge with both ends unclustered, which would need a second entry, cannot occur because
+every stored edge has a clustered end. Each lane counts its unclaimed entries, the free entries
+that no edge in its insert queue has claimed, and asserts room while that count is above zero.
+
+sar_grow_spread deals the edges of each expansion response to the lanes in turn and passes over a
+lane without room, so that a lane takes an edge only with an entry for it and the lanes share the
+whole store. While every lane has room, the counts of edges dealt to the lanes since the last clear
+differ by at most one. When an edge waits and no lane has room, every one of the 1,024 entries
+holds an edge or a vertex or is claimed by a queued edge. The spread then raises its overflow and
+sar_grow fails the window with cause edge store. A lane's own allocation failure stays wired to the
+same cause as a guard, and its checker asserts that it never happens.
 
 Seeding and the defect store (sar_defect_if, sar_seedrd_if)
 ===========================================================

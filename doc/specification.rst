@@ -342,12 +342,24 @@ Which failures a model can predict
 The defect-store overflow depends only on the defects and is exact. Because every defect is
 expanded as it is seeded, a window with more than 512 defects fills the boundary-edge store first,
 so its record reports cause edge store under the first-detected rule. The peel-stack overflow
-depends only on the partition and is exact for a window that has not failed otherwise. The
-boundary-edge store holds one entry per stored edge that is not grown and not yet dropped as
-internal, and one per pending vertex. A window for which, after step 2 of any growth step, the
-stored edges that are candidates or kept with remaining weight between clusters, plus the
-clustered vertices not yet expanded, exceed 1,024 must fail with cause edge store, defect store or
-budget. Below that count the outcome depends on when the design frees entries. Budget expiry
+depends only on the partition and is exact for a window that has not failed otherwise.
+
+The boundary-edge store holds one entry for each stored edge that is not grown, from the
+expansion that stores it until a growth step drops it as internal, and one for each clustered
+vertex that has not been expanded, from the union that clusters it until its expansion. An edge is
+kept when it was stored before the step, is not grown and was not a candidate in the step before.
+An expansion that finds a kept edge takes it up again in an entry of its own, and the entry that
+held it stays in use, at the latest until the window ends. An edge-store failure is
+raised only when an edge needs an entry and all 1,024 are in use.
+
+A window for which, after step 2 of any growth step, the stored edges that are candidates or kept
+with remaining weight between clusters, plus the clustered vertices not yet expanded, exceed 1,024
+must fail with cause edge store, defect store or budget. The store bound of a window is the
+largest, over its growth steps, of E + V + R. E counts the stored edges that are not grown after
+step 2 of the step, internal ones included, V counts the clustered vertices not expanded before
+step 2 of the step, and R counts the kept edges that the expansions of this step and of the steps
+before have found. A window whose store bound does not exceed 1,024 never fails with cause edge
+store. Between the two counts the outcome depends on when the design frees entries. Budget expiry
 depends on timing only.
 
 Sequence errors
