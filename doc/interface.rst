@@ -120,6 +120,8 @@ STATUS fields: [0] RESYNC (ingest drops beats), [1] RUN (a run is open), [2] WIN
 open), [3] READY (the open window is ready), [4] WEIGHTS_PENDING, [5] BUDGET_PENDING,
 [11:8] GENERATION (table generation in use), [13:12] SLOTS (slots held, 0 to 3), [17:16] QUEUED
 (records in the output queue, 0 to 2). Other bits read zero. The reset value is 0x00000001.
+While a beat waits in ingest for a slot, RESYNC and RUN do not show it yet, and a run that it
+broke reads as closed.
 
 Counters and histogram
 ----------------------
@@ -127,9 +129,11 @@ Counters and histogram
 Every counter is 32 bits wide and saturates at 0xFFFFFFFF. CNT_RECORDS counts every record taken
 by the master. The failure counters count failed records by cause when the master takes them.
 CNT_DROPPED counts beats taken and not stored: beats dropped while resyncing, the beat that
-breaks a run when its index is not 0, and a beat with an index other than 0 between runs. CNT_SEQ_ERR counts sequence errors: a beat whose index is
-neither 0 nor the expected one in an open run, a beat with index 0 that breaks an open run, and a
-beat with an index other than 0 between runs.
+breaks a run when its index is not 0, and a beat with an index other than 0 between runs.
+CNT_SEQ_ERR counts sequence errors: a beat whose index is neither 0 nor the expected one in an
+open run, a beat with index 0 that breaks an open run, and a beat with an index other than 0
+between runs. A record taken in cycle r shows in CNT_RECORDS and the failure counters from cycle
+r + 1, and a beat taken in cycle a shows in CNT_DROPPED and CNT_SEQ_ERR from cycle a + 3.
 
 Each record of a window (every record but a closing one) carries a latency sample. When the master
 takes it, histogram bin min(latency >> HIST_SHIFT, 15) increments, LAT_LAST takes the latency and
@@ -144,7 +148,8 @@ A write to BUDGET or WEIGHTS updates the shadow register and marks it pending. T
 opening copies every pending shadow register into the active one. A new weight table increments
 the table generation. BUDGET writes below 32 store 32, because 32 cycles is the abort latency. The
 value is checked after the byte strobes are applied. A write whose strobes select none of the
-register's bytes changes nothing and marks nothing pending.
+bytes that hold the register's field (bytes 0 and 1 of BUDGET) changes nothing and marks nothing
+pending.
 
 Where requests meet
 ===================
