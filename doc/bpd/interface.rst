@@ -149,8 +149,9 @@ BUDGET, PRIOR, ALPHA, STRENGTH0, ITER, the strength table and the observable mas
 registers. A read returns the value last written. A window takes all of them at its start, and a
 write completed in the start cycle waits for the next start. A write that stores a value below
 a field's minimum (BUDGET below 16, T0, T or LEGS of 0) stores the minimum. The value is checked
-after the byte strobes are applied, and a write whose strobes select none of the register's bytes
-changes nothing and does not set STATUS.PENDING.
+after the byte strobes are applied. A write with no strobe set changes nothing and does not set
+STATUS.PENDING. Any other write to these registers sets it, also one whose strobes select only
+bytes without a field.
 
 Counters and histograms
 -----------------------
@@ -193,7 +194,7 @@ Where requests meet
 =========================================================== ====================================
 case                                                        outcome
 =========================================================== ====================================
-write to a decoding parameter in the start cycle of a window the window takes the old value
+write to a decoding parameter in a window's start cycle     the window takes the old value
 CLEAR in the cycle of a counter update                      the counter reads zero, the update is
                                                             lost
 IRQ_STATUS clear and set in the same cycle                  the bit stays set
