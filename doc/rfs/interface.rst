@@ -244,6 +244,7 @@ overrun and FRAME CLEAR in one cycle                        the clear first, the
                                                             sets frame-invalid again
 FRAME CLEAR instruction and CTRL.FRAME_CLEAR in one cycle   one clear
 IRQ_STATUS bit set and written 1 in one cycle               it stays set
+IRQ_STATUS bit set in the cycle CLEAR_ERRORS is written     it stays set
 counter event in the cycle before COUNTER_CLEAR is written  the counter reads zero, the
                                                             increment is lost
 increment of a saturated counter                            it stays at 0xFFFFFFFF

@@ -186,7 +186,7 @@ and a following LOOP or register condition see each other's effect, because each
 the end of its issue cycle.
 
 SYNC, FRAME CLEAR, WAIT and HALT
--------------------------------
+--------------------------------
 
 SYNC waits for trig_in high in the cycle before (source trig_in) or for the frame (source frame,
 which is a frame condition). FRAME CLEAR clears the frame at the end of its issue cycle (see
@@ -251,8 +251,8 @@ cycle d - 1 no port holds an event and no ROUND is pending. The last event of th
 in cycle d - 1 or earlier, and d = h + 1 when nothing is left in cycle h. Every other halt leaves
 the core STOPPED from h + 1 and flushes: an event whose time is at most timer(h) leaves its port
 normally, every later event is discarded, and every pending ROUND is discarded at the end of cycle h
-(a ROUND that closes in cycle h still closes). IRQ_STATUS.DONE is set by cycle d and
-IRQ_STATUS.ERROR by cycle h of causes 2 to 6. A stop sets neither.
+(a ROUND that closes in cycle h still closes). IRQ_STATUS.DONE is set by an event in cycle d, and
+IRQ_STATUS.ERROR by an event in cycle h of causes 2 to 6. A stop sets neither.
 
 Results
 =======
