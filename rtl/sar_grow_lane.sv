@@ -172,7 +172,9 @@ module sar_grow_lane
 
   // free entries that no queued edge has claimed
   logic [EntryCountWidth-1:0] unclaimed_q;
-  logic [EntryCountWidth-1:0] unclaimed_next;
+  logic [EntryCountWidth-1:0] unclaimed_kept;
+  logic [EntryCountWidth-1:0] unclaimed_taken;
+  logic freed_q;
 
   // retire
   logic retire_turn_q;
@@ -486,21 +488,23 @@ module sar_grow_lane
   end
 
   // An edge claims its entry when the lane takes it into the insert queue, so that the spread
-  // never hands a lane more edges than it has free entries.
-  always_comb begin
-    unclaimed_next = unclaimed_q + EntryCountWidth'(retire_free) - EntryCountWidth'(insert_push);
-    if (retire_job_go && retire_alloc) begin
-      unclaimed_next = unclaimed_next - 1'b1;
-    end
-  end
+  // never hands a lane more edges than it has free entries. A freed entry is counted a cycle late,
+  // which keeps the retire decision off the count, and the late push only picks between two
+  // counts formed from registers. A job never allocates, because a grown edge always has a
+  // clustered end, so the count leaves job allocations out and the checker asserts that none
+  // happens.
+  assign unclaimed_kept  = unclaimed_q + EntryCountWidth'(freed_q);
+  assign unclaimed_taken = unclaimed_kept - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       unclaimed_q <= EntryCountWidth'(LaneEntries);
+      freed_q <= 1'b0;
       room <= 1'b1;
     end else begin
-      unclaimed_q <= unclaimed_next;
-      room <= unclaimed_next != '0;
+      unclaimed_q <= insert_push ? unclaimed_taken : unclaimed_kept;
+      freed_q <= retire_free;
+      room <= insert_push ? unclaimed_taken != '0 : unclaimed_kept != '0;
     end
   end
 

@@ -60,9 +60,14 @@ module sar_grow_spread
   rank_t base_q;
   pick_t pick_index[Lanes];
   logic [LaneWidth-1:0] rotate_q;
-  logic [LaneWidth-1:0] pick_lane[Lanes];
-  logic [LaneWidth-1:0] pick_rank[Lanes];
-  logic [Lanes-1:0] pick_take;
+  logic [LaneWidth-1:0] lane_offset[Lanes];
+  logic [Lanes-1:0] ahead_one;
+  logic [Lanes-1:0] ahead_two;
+  logic [Lanes-1:0] ahead_three;
+  logic [LaneWidth-1:0] lane_rank[Lanes];
+  logic [Lanes-1:0] lane_take;
+  logic [Lanes:1] room_at_least;
+  logic left_fits;
   rank_t room_count;
   logic [LaneWidth-1:0] pick_count;
   logic all_ready;
@@ -115,21 +120,59 @@ module sar_grow_spread
 
   // Up to one edge per lane and cycle, lanes taken in turn from rotate_q. A lane whose free
   // entries are all claimed is passed over, so that the store fills up whole before an edge finds
-  // no entry. An accepted cycle hands out the next room_count ranks from base_q, and left_q counts
-  // the edges still to go.
+  // no entry. The lanes with room ahead of each lane are counted as thresholds and not summed,
+  // because the count decides accept and pop, which fan out to the queue. An accepted cycle hands
+  // out the next room_count ranks from base_q, and left_q counts the edges still to go.
   always_comb begin
-    logic [LaneWidth-1:0] rank;
-    rank = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      lane_offset[l] = LaneWidth'(l) - rotate_q;
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      logic [Lanes-1:0] ahead;
+      for (int m = 0; m < Lanes; m++) begin
+        ahead[m] = lane_room[m] && lane_offset[m] < lane_offset[l];
+      end
+      ahead_one[l] = ahead != '0;
+      ahead_two[l] = 1'b0;
+      for (int m = 0; m < Lanes; m++) begin
+        for (int n = m + 1; n < Lanes; n++) begin
+          if (ahead[m] && ahead[n]) begin
+            ahead_two[l] = 1'b1;
+          end
+        end
+      end
+      ahead_three[l] = (ahead | (Lanes'(1) << l)) == '1;
+      lane_rank[l] = {ahead_two[l], ahead_one[l] ^ ahead_two[l] ^ ahead_three[l]};
+      lane_take[l] = lane_room[l] && (left_q > rank_t'(3) ||
+          (left_q == rank_t'(3) && !ahead_three[l]) || (left_q == rank_t'(2) && !ahead_two[l]) ||
+          (left_q == rank_t'(1) && !ahead_one[l]));
+    end
+
     room_count = '0;
-    for (int p = 0; p < Lanes; p++) begin
-      pick_lane[p] = rotate_q + LaneWidth'(p);
-      pick_rank[p] = rank;
-      pick_take[p] = lane_room[pick_lane[p]] && left_q > rank_t'(rank);
-      if (lane_room[pick_lane[p]]) begin
-        rank = rank + 1'b1;
-        room_count = room_count + 1'b1;
+    for (int l = 0; l < Lanes; l++) begin
+      room_count = room_count + rank_t'(lane_room[l]);
+    end
+    room_at_least[1] = lane_room != '0;
+    room_at_least[2] = 1'b0;
+    room_at_least[3] = 1'b0;
+    room_at_least[4] = lane_room == '1;
+    for (int l = 0; l < Lanes; l++) begin
+      for (int m = l + 1; m < Lanes; m++) begin
+        if (lane_room[l] && lane_room[m]) begin
+          room_at_least[2] = 1'b1;
+        end
+      end
+      if ((lane_room | (Lanes'(1) << l)) == '1) begin
+        room_at_least[3] = 1'b1;
       end
     end
+    left_fits = 1'b0;
+    for (int k = 1; k <= Lanes; k++) begin
+      if (left_q == rank_t'(k) && room_at_least[k]) begin
+        left_fits = 1'b1;
+      end
+    end
+
     for (int k = 0; k < Lanes; k++) begin
       pick_index[k] = '0;
       for (int i = 0; i < IncidentSlots; i++) begin
@@ -145,26 +188,24 @@ module sar_grow_spread
     all_ready  = 1'b1;
     pick_count = '0;
     for (int p = 0; p < Lanes; p++) begin
-      if (pick_take[p]) begin
-        all_ready  = all_ready && insert_ready[pick_lane[p]];
-        pick_count = LaneWidth'(p + 1);
+      for (int l = 0; l < Lanes; l++) begin
+        if (lane_take[l] && lane_offset[l] == LaneWidth'(p)) begin
+          pick_count = LaneWidth'(p + 1);
+        end
       end
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      all_ready = all_ready && (!lane_take[l] || insert_ready[l]);
     end
   end
 
-  assign accept = pick_take != '0 && all_ready && !drop;
-  assign pop = head_present && !drop && (left_q == '0 || (accept && left_q <= room_count));
+  assign accept = lane_take != '0 && all_ready && !drop;
+  assign pop = head_present && !drop && (left_q == '0 || (accept && left_fits));
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      insert_valid[l] = 1'b0;
-      insert_data[l]  = head_q.edges[0];
-    end
-    for (int p = 0; p < Lanes; p++) begin
-      if (pick_take[p] && accept) begin
-        insert_valid[pick_lane[p]] = 1'b1;
-        insert_data[pick_lane[p]]  = head_q.edges[pick_index[pick_rank[p]]];
-      end
+      insert_valid[l] = lane_take[l] && accept;
+      insert_data[l]  = head_q.edges[pick_index[lane_rank[l]]];
     end
   end
 

@@ -79,7 +79,9 @@ bind sar_grow_lane sar_grow_lane_chk #(
     .overflow(overflow),
     .free_entries(LaneEntries - int'(u_walk.bump_q) + int'(u_walk.stack_q)),
     .unclaimed(int'(unclaimed_q)),
+    .freed(freed_q),
     .room(room),
+    .job_alloc(retire_job_go && retire_alloc),
     .uf_rsp_hit(uf_rsp_hit),
     .uf_rsp_expected(job_q[uf_rsp_job].busy &&
                      (uf_rsp_which ? job_q[uf_rsp_job].wait_b : job_q[uf_rsp_job].wait_a)),

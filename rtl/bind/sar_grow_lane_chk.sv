@@ -19,7 +19,9 @@ module sar_grow_lane_chk
     input logic overflow,
     input int unsigned free_entries,
     input int unsigned unclaimed,
+    input logic freed,
     input logic room,
+    input logic job_alloc,
 
     input logic uf_rsp_hit,
     input logic uf_rsp_expected,
@@ -54,14 +56,21 @@ module sar_grow_lane_chk
     $error("allocation failed without overflow");
   end
 
-  // every queued edge holds a claim on one free entry
+  // every queued edge holds a claim on one free entry, and a freed entry counts a cycle late
   a_claims_counted :
   assert property (@(posedge clk) disable iff (!rst_n || clear || drop)
-      unclaimed + insert_count == free_entries)
+      unclaimed + insert_count + int'(freed) == free_entries)
   else begin
     failures++;
-    $error("%0d free entries, %0d queued edges, but %0d unclaimed", free_entries, insert_count,
-           unclaimed);
+    $error("%0d free entries, %0d queued edges, %0b freed, but %0d unclaimed", free_entries,
+           insert_count, freed, unclaimed);
+  end
+
+  a_no_job_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n || clear || drop) !job_alloc)
+  else begin
+    failures++;
+    $error("a grown edge with both ends unclustered took a new entry");
   end
 
   a_room_flag :
