@@ -101,7 +101,9 @@ boundary-edge store, so that the lanes walk their lists side by side. Entries en
 through its insert queue: a pending vertex reuses the entry of the grown edge that clustered it,
 and a grown edge with both ends unclustered, which would need a second entry, cannot occur because
 every stored edge has a clustered end. Each lane counts its unclaimed entries, the free entries
-that no edge in its insert queue has claimed, and asserts room while that count is above zero.
+that no edge in its insert queue has claimed, and asserts room while that count is above zero. An
+edge claims its entry in the cycle the lane takes it, and a freed entry counts from the second
+cycle after its retire, which keeps the retire decision off the count.
 
 sar_grow_spread deals the edges of each expansion response to the lanes in turn and passes over a
 lane without room, so that a lane takes an edge only with an entry for it and the lanes share the

@@ -349,8 +349,9 @@ expansion that stores it until a growth step drops it as internal, and one for e
 vertex that has not been expanded, from the union that clusters it until its expansion. An edge is
 kept when it was stored before the step, is not grown and was not a candidate in the step before.
 An expansion that finds a kept edge takes it up again in an entry of its own, and the entry that
-held it stays in use, at the latest until the window ends. An edge-store failure is
-raised only when an edge needs an entry and all 1,024 are in use.
+held it stays in use, at the latest until the window ends. An entry that is let go can take a new
+edge from the second cycle after. An edge-store failure is raised only when an edge needs an entry
+and none of the 1,024 can take it.
 
 A window for which, after step 2 of any growth step, the stored edges that are candidates or kept
 with remaining weight between clusters, plus the clustered vertices not yet expanded, exceed 1,024
