@@ -423,9 +423,9 @@ module tb_grow;
       check.fail($sformatf("%0d assertion failures", checker_failures() - assertions));
     end
 
-    $display("%-26s defects %4d steps %3d store %4d held %4d seed %5d grow %6d  %s", name,
-             list.size(), model.steps, model.max_live, peak_used, grow_start - seed_start,
-             grow_cycles, verdict);
+    $display("%-26s defects %4d steps %3d store %4d bound %4d held %4d seed %5d grow %6d  %s",
+             name, list.size(), model.steps, model.max_live, model.store_bound, peak_used,
+             grow_start - seed_start, grow_cycles, verdict);
     check.close_window();
     u_uf.errors = 0;
     u_graph.errors = 0;

@@ -25,10 +25,19 @@ package tb_grow_ref_pkg;
     bit stored[EdgeCount];
     bit grown[EdgeCount];
     int remaining[EdgeCount];
+    int stored_step[EdgeCount];
+    int candidate_step[EdgeCount];
 
     int steps;
     int max_live;
     bit must_fail;
+
+    // store bound, and its terms at the step that sets it, counted from 1
+    int store_bound;
+    int bound_step;
+    int bound_edges;
+    int bound_vertices;
+    int bound_kept;
 
     // check (row, slot) from plaquette (row, column), or -1
     static function int plaquette_check(int row, int column);
@@ -162,6 +171,9 @@ package tb_grow_ref_pkg;
       bit any_active;
       int m;
       int live;
+      int waiting;
+      int unexpanded;
+      int kept;
       for (int v = 0; v < VertexCount; v++) begin
         parent[v] = v;
         size[v] = 1;
@@ -174,6 +186,8 @@ package tb_grow_ref_pkg;
         stored[e] = 1'b0;
         grown[e] = 1'b0;
         remaining[e] = 0;
+        stored_step[e] = -1;
+        candidate_step[e] = -1;
       end
       foreach (defects[d]) begin
         clustered[defects[d]] = 1'b1;
@@ -181,6 +195,12 @@ package tb_grow_ref_pkg;
       end
       steps = 0;
       max_live = 0;
+      kept = 0;
+      store_bound = 0;
+      bound_step = -1;
+      bound_edges = 0;
+      bound_vertices = 0;
+      bound_kept = 0;
 
       forever begin
         // 1. active clusters
@@ -190,14 +210,27 @@ package tb_grow_ref_pkg;
         end
         if (!any_active) break;
 
+        unexpanded = 0;
+        for (int v = 0; v < VertexCount; v++) begin
+          if (clustered[v] && !expanded[v]) unexpanded++;
+        end
+
         // 2. expansion
+        // An edge stored in an earlier step that was not a candidate in the step before is kept,
+        // and the expansion that finds it takes a second entry for it.
         for (int v = 0; v < VertexCount; v++) begin
           if (clustered[v] && !expanded[v] && active_root(root(v))) begin
             expanded[v] = 1'b1;
             for (int i = 0; i < incident[v].size(); i++) begin
-              if (!stored[incident[v][i]]) begin
-                stored[incident[v][i]] = 1'b1;
-                remaining[incident[v][i]] = weights[edge_cls[incident[v][i]]];
+              int e;
+              e = incident[v][i];
+              if (!stored[e]) begin
+                stored[e] = 1'b1;
+                stored_step[e] = steps;
+                remaining[e] = weights[edge_cls[e]];
+              end else if (!grown[e] && stored_step[e] < steps &&
+                           candidate_step[e] != steps - 1) begin
+                kept++;
               end
             end
           end
@@ -206,8 +239,10 @@ package tb_grow_ref_pkg;
         // 3. candidates, and the store count after step 2
         candidates.delete();
         live = 0;
+        waiting = 0;
         for (int e = 0; e < EdgeCount; e++) begin
           if (!stored[e] || grown[e]) continue;
+          waiting++;
           if (end_b[e] == Boundary) begin
             live++;
             if (active_root(root(end_a[e]))) candidates.push_back(e);
@@ -222,6 +257,15 @@ package tb_grow_ref_pkg;
           if (clustered[v] && !expanded[v]) live++;
         end
         if (live > max_live) max_live = live;
+        foreach (candidates[c]) candidate_step[candidates[c]] = steps;
+
+        if (waiting + unexpanded + kept > store_bound) begin
+          store_bound = waiting + unexpanded + kept;
+          bound_step = steps + 1;
+          bound_edges = waiting;
+          bound_vertices = unexpanded;
+          bound_kept = kept;
+        end
         if (candidates.size() == 0) break;
 
         // 4. lowest remaining weight
