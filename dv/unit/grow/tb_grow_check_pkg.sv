@@ -4,8 +4,6 @@ package tb_grow_check_pkg;
 
   localparam int unsigned AbortIdleCycles = 16;
   localparam int unsigned ReportedMismatches = 8;
-  // a failure below this store count is reported as an error
-  localparam int unsigned FailFloor = 768;
 
   // weight tables
   localparam int WeightsFlat[8] = '{8, 8, 8, 8, 8, 8, 8, 8};
@@ -124,10 +122,15 @@ package tb_grow_check_pkg;
     // a window that raised fail_edge
     function string overflow_verdict();
       if (model.must_fail) return "store overflow, as required";
-      if (model.max_live >= FailFloor) begin
-        return $sformatf("store overflow at a count of %0d", model.max_live);
-      end
-      fail($sformatf("store overflow, but the count never exceeds %0d", model.max_live));
+      if (model.store_bound > StoreLimit) return "store overflow, above the bound";
+      fail($sformatf(
+           "unexpected store overflow, bound %0d (step %0d: %0d edges, %0d vertices, %0d kept)",
+           model.store_bound,
+           model.bound_step,
+           model.bound_edges,
+           model.bound_vertices,
+           model.bound_kept
+           ));
       return "unexpected overflow";
     endfunction
 
