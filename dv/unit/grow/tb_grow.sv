@@ -235,7 +235,7 @@ module tb_grow;
           stall_percent = $urandom_range(30);
           max_latency   = 1 + $urandom_range(5);
         end
-        GROUP_EXTREME, GROUP_FINAL: set_pace(10, 3);
+        GROUP_EXTREME, GROUP_FINAL, GROUP_STORE: set_pace(10, 3);
         // quick stand-ins, for cycle counts
         GROUP_TIMING, GROUP_OVERFLOW: set_pace(0, 2);
         GROUP_ABORT: set_pace(20, 4);

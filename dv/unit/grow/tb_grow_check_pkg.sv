@@ -20,8 +20,19 @@ package tb_grow_check_pkg;
     GROUP_FINAL,
     GROUP_TIMING,
     GROUP_OVERFLOW,
-    GROUP_ABORT
+    GROUP_ABORT,
+    GROUP_STORE
   } group_e;
+
+  // a weight table as the WEIGHTS register holds it, class 0 in the low nibble
+  function automatic void unpack_weights(logic [31:0] value, output int table_out[8]);
+    for (int k = 0; k < 8; k++) table_out[k] = int'(value[4*k+:4]);
+  endfunction
+
+  // defects of one round by in-round check index
+  function automatic void add_round(ref int list[$], input int round, input int checks[$]);
+    foreach (checks[k]) list.push_back(RoundChecks * round + checks[k]);
+  endfunction
 
   function automatic coord_t coord_of(int v);
     coord_t c;
@@ -245,6 +256,55 @@ package tb_grow_check_pkg;
       pace(GROUP_ABORT);
       sampled_defects(26, 1'b1, 300, list);
       run_window("after abort", list, 1'b1, 26, WeightsFlat);
+
+      store_windows();
+    endtask
+
+    // directed windows whose store bound lies near the store size
+    task store_windows();
+      int list[$];
+      int table_in[8];
+
+      list.delete();
+      add_round(list, 0, '{25, 30, 61, 66});
+      add_round(list, 6, '{57, 64});
+      add_round(list, 7, '{57, 63});
+      add_round(list, 8, '{74});
+      add_round(list, 9, '{74});
+      add_round(list, 10, '{18, 25, 54, 60});
+      add_round(list, 12, '{7});
+      add_round(list, 13, '{7, 32, 39});
+      add_round(list, 14, '{12, 21, 27});
+      add_round(list, 16, '{5});
+      add_round(list, 17, '{1, 5, 6, 54});
+      add_round(list, 18, '{39, 45, 54, 55, 62});
+      add_round(list, 19, '{26, 34, 41});
+      add_round(list, 20, '{31});
+      add_round(list, 22, '{9});
+      add_round(list, 23, '{15});
+      add_round(list, 24, '{41, 43, 46});
+      add_round(list, 25, '{49});
+      unpack_weights(32'hB00A_00E2, table_in);
+      pace(GROUP_STORE);
+      run_window("store bound, B00A00E2", list, 1'b1, 26, table_in);
+
+      list.delete();
+      add_round(list, 0, '{6, 13, 68});
+      add_round(list, 1, '{41, 56, 68, 82});
+      add_round(list, 2, '{41, 56, 82});
+      add_round(list, 4, '{10, 17});
+      add_round(list, 11, '{19, 27});
+      add_round(list, 12, '{19, 27});
+      add_round(list, 16, '{60});
+      add_round(list, 17, '{54, 56, 60});
+      add_round(list, 18, '{54, 56});
+      add_round(list, 19, '{0, 19, 60, 72});
+      add_round(list, 20, '{0, 25, 72});
+      add_round(list, 21, '{42, 48});
+      add_round(list, 25, '{46, 62, 78});
+      unpack_weights(32'h52ED_9321, table_in);
+      pace(GROUP_STORE);
+      run_window("store bound, 52ED9321", list, 1'b1, 26, table_in);
     endtask
   endclass
 
