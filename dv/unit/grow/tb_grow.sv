@@ -231,7 +231,7 @@ module tb_grow;
           stall_percent = $urandom_range(40);
           max_latency   = 1 + $urandom_range(7);
         end
-        GROUP_DEFECTS: begin
+        GROUP_DEFECTS, GROUP_NEAR_FULL: begin
           stall_percent = $urandom_range(30);
           max_latency   = 1 + $urandom_range(5);
         end

@@ -21,8 +21,15 @@ package tb_grow_check_pkg;
     GROUP_TIMING,
     GROUP_OVERFLOW,
     GROUP_ABORT,
-    GROUP_STORE
+    GROUP_STORE,
+    GROUP_NEAR_FULL
   } group_e;
+
+  // near-full windows, drawn on a seed of their own
+  localparam int unsigned NearFullSeed = 7;
+  localparam int NearFullLow = 960;
+  localparam int NearFullWindows = 6;
+  localparam int NearFullDraws = 600;
 
   // a weight table as the WEIGHTS register holds it, class 0 in the low nibble
   function automatic void unpack_weights(logic [31:0] value, output int table_out[8]);
@@ -258,6 +265,7 @@ package tb_grow_check_pkg;
       run_window("after abort", list, 1'b1, 26, WeightsFlat);
 
       store_windows();
+      near_full_windows();
     endtask
 
     // directed windows whose store bound lies near the store size
@@ -305,6 +313,61 @@ package tb_grow_check_pkg;
       unpack_weights(32'h52ED_9321, table_in);
       pace(GROUP_STORE);
       run_window("store bound, 52ED9321", list, 1'b1, 26, table_in);
+    endtask
+
+    // Candidates are drawn on a seed of their own, so every bench seed runs the same windows, and
+    // the state of the bench's draws is put back before they run. Half of the windows have flat
+    // weights and grow in one or two steps, the other half random weights and many steps.
+    task near_full_windows();
+      process thread;
+      string bench_state;
+      int found[2];
+      int count;
+      int kind;
+      int rate;
+      int table_in[8];
+      string name;
+      int rates[NearFullWindows];
+      int kinds[NearFullWindows];
+      int tables[NearFullWindows][8];
+      int lists[NearFullWindows][$];
+
+      thread = process::self();
+      bench_state = thread.get_randstate();
+      thread.srandom(NearFullSeed);
+      found = '{0, 0};
+      count = 0;
+      for (int draw = 0; draw < NearFullDraws && count < NearFullWindows; draw++) begin
+        kind = draw % 2;
+        if (kind == 0) begin
+          rate = 600 + $urandom_range(300);
+          table_in = WeightsFlat;
+        end else begin
+          rate = 100 + $urandom_range(200);
+          foreach (table_in[k]) table_in[k] = $urandom_range(15);
+        end
+        if (found[kind] == NearFullWindows / 2) continue;
+        sampled_defects(26, 1'b1, rate, lists[count]);
+        model.run(lists[count], table_in);
+        if (model.store_bound < NearFullLow || model.store_bound > StoreLimit) continue;
+        rates[count]  = rate;
+        kinds[count]  = kind;
+        tables[count] = table_in;
+        found[kind]++;
+        count++;
+      end
+      thread.set_randstate(bench_state);
+
+      for (int w = 0; w < count; w++) begin
+        name = $sformatf("near full %0d/100k %s", rates[w], (kinds[w] == 0) ? "flat" : "weights");
+        pace(GROUP_NEAR_FULL);
+        run_window(name, lists[w], 1'b1, 26, tables[w]);
+      end
+      if (count < NearFullWindows) begin
+        $error("near-full windows: %0d of %0d found in %0d draws", count, NearFullWindows,
+               NearFullDraws);
+        failed++;
+      end
     endtask
   endclass
 
