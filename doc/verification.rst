@@ -82,6 +82,23 @@ cover points               31 of 31 hit             all
 
 The run takes about 7 minutes on eight cores.
 
+Growth testbench
+================
+
+``make unit-grow`` runs the testbench tb_grow, which drives sar_grow alone. Behavioural stand-ins
+serve the root table and the edge state with random stalls and latencies, and a reference of the
+specification's growth rule runs every window. A window that grows to the end must match the
+reference in every grown edge and in the partition. ``make unit-core`` runs the same windows with
+sar_graph and sar_uf in place of the stand-ins.
+
+A window that raises fail_edge must have a store bound above 1,024 entries, as the specification's
+Which failures a model can predict defines it, and a window that the same section requires to fail
+must raise it. Two directed windows of 26 rounds with an open top hold the store near full, one
+with 41 defects and the weight table 0xB00A00E2 (store bound 1,013) and one with 34 defects and
+0x52ED9321 (store bound 1,053). Six more windows are drawn on a seed of their own, so that every
+run holds the same ones. Three have flat weights and three random weights, and each has a store
+bound from 960 to 1,024.
+
 Gate-level simulation
 =====================
 
