@@ -201,6 +201,10 @@ weakness found by reasoning.
   timestamp ages open.
 - At 1% noise about three quarters of windows fail on the boundary-edge store, as the
   specification expects for a store of 1,024 entries. Those windows carry no correction.
+- The growth testbenches tb_grow and tb_core fail on the window *store bound, B00A00E2*, whose
+  store bound is 1,013 entries. `sar_grow` raises fail_edge on it because each of its four lanes
+  can use only a quarter of the boundary-edge store. The decoder's mutant check stops with them,
+  because `unit-grow` must first pass without a mutant.
 
 # Sarissa-RFS
 
