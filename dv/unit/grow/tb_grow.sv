@@ -235,11 +235,11 @@ module tb_grow;
           stall_percent = $urandom_range(40);
           max_latency   = 1 + $urandom_range(7);
         end
-        GROUP_DEFECTS: begin
+        GROUP_DEFECTS, GROUP_NEAR_FULL: begin
           stall_percent = $urandom_range(30);
           max_latency   = 1 + $urandom_range(5);
         end
-        GROUP_EXTREME, GROUP_FINAL: set_pace(10, 3);
+        GROUP_EXTREME, GROUP_FINAL, GROUP_STORE: set_pace(10, 3);
         // quick stand-ins, for cycle counts
         GROUP_TIMING, GROUP_OVERFLOW: set_pace(0, 2);
         GROUP_ABORT: set_pace(20, 4);
@@ -427,9 +427,9 @@ module tb_grow;
       check.fail($sformatf("%0d assertion failures", checker_failures() - assertions));
     end
 
-    $display("%-26s defects %4d steps %3d store %4d held %4d seed %5d grow %6d  %s", name,
-             list.size(), model.steps, model.max_live, peak_used, grow_start - seed_start,
-             grow_cycles, verdict);
+    $display("%-26s defects %4d steps %3d store %4d bound %4d held %4d seed %5d grow %6d  %s",
+             name, list.size(), model.steps, model.max_live, model.store_bound, peak_used,
+             grow_start - seed_start, grow_cycles, verdict);
     check.close_window();
     u_uf.errors = 0;
     u_graph.errors = 0;

@@ -4,8 +4,6 @@ package tb_grow_check_pkg;
 
   localparam int unsigned AbortIdleCycles = 16;
   localparam int unsigned ReportedMismatches = 8;
-  // a failure below this store count is reported as an error
-  localparam int unsigned FailFloor = 768;
 
   // weight tables
   localparam int WeightsFlat[8] = '{8, 8, 8, 8, 8, 8, 8, 8};
@@ -22,8 +20,26 @@ package tb_grow_check_pkg;
     GROUP_FINAL,
     GROUP_TIMING,
     GROUP_OVERFLOW,
-    GROUP_ABORT
+    GROUP_ABORT,
+    GROUP_STORE,
+    GROUP_NEAR_FULL
   } group_e;
+
+  // near-full windows, drawn on a seed of their own
+  localparam int unsigned NearFullSeed = 7;
+  localparam int NearFullLow = 960;
+  localparam int NearFullWindows = 6;
+  localparam int NearFullDraws = 600;
+
+  // a weight table as the WEIGHTS register holds it, class 0 in the low nibble
+  function automatic void unpack_weights(logic [31:0] value, output int table_out[8]);
+    for (int k = 0; k < 8; k++) table_out[k] = int'(value[4*k+:4]);
+  endfunction
+
+  // defects of one round by in-round check index
+  function automatic void add_round(ref int list[$], input int round, input int checks[$]);
+    foreach (checks[k]) list.push_back(RoundChecks * round + checks[k]);
+  endfunction
 
   function automatic coord_t coord_of(int v);
     coord_t c;
@@ -124,10 +140,15 @@ package tb_grow_check_pkg;
     // a window that raised fail_edge
     function string overflow_verdict();
       if (model.must_fail) return "store overflow, as required";
-      if (model.max_live >= FailFloor) begin
-        return $sformatf("store overflow at a count of %0d", model.max_live);
-      end
-      fail($sformatf("store overflow, but the count never exceeds %0d", model.max_live));
+      if (model.store_bound > StoreLimit) return "store overflow, above the bound";
+      fail($sformatf(
+           "unexpected store overflow, bound %0d (step %0d: %0d edges, %0d vertices, %0d kept)",
+           model.store_bound,
+           model.bound_step,
+           model.bound_edges,
+           model.bound_vertices,
+           model.bound_kept
+           ));
       return "unexpected overflow";
     endfunction
 
@@ -242,6 +263,111 @@ package tb_grow_check_pkg;
       pace(GROUP_ABORT);
       sampled_defects(26, 1'b1, 300, list);
       run_window("after abort", list, 1'b1, 26, WeightsFlat);
+
+      store_windows();
+      near_full_windows();
+    endtask
+
+    // directed windows whose store bound lies near the store size
+    task store_windows();
+      int list[$];
+      int table_in[8];
+
+      list.delete();
+      add_round(list, 0, '{25, 30, 61, 66});
+      add_round(list, 6, '{57, 64});
+      add_round(list, 7, '{57, 63});
+      add_round(list, 8, '{74});
+      add_round(list, 9, '{74});
+      add_round(list, 10, '{18, 25, 54, 60});
+      add_round(list, 12, '{7});
+      add_round(list, 13, '{7, 32, 39});
+      add_round(list, 14, '{12, 21, 27});
+      add_round(list, 16, '{5});
+      add_round(list, 17, '{1, 5, 6, 54});
+      add_round(list, 18, '{39, 45, 54, 55, 62});
+      add_round(list, 19, '{26, 34, 41});
+      add_round(list, 20, '{31});
+      add_round(list, 22, '{9});
+      add_round(list, 23, '{15});
+      add_round(list, 24, '{41, 43, 46});
+      add_round(list, 25, '{49});
+      unpack_weights(32'hB00A_00E2, table_in);
+      pace(GROUP_STORE);
+      run_window("store bound, B00A00E2", list, 1'b1, 26, table_in);
+
+      list.delete();
+      add_round(list, 0, '{6, 13, 68});
+      add_round(list, 1, '{41, 56, 68, 82});
+      add_round(list, 2, '{41, 56, 82});
+      add_round(list, 4, '{10, 17});
+      add_round(list, 11, '{19, 27});
+      add_round(list, 12, '{19, 27});
+      add_round(list, 16, '{60});
+      add_round(list, 17, '{54, 56, 60});
+      add_round(list, 18, '{54, 56});
+      add_round(list, 19, '{0, 19, 60, 72});
+      add_round(list, 20, '{0, 25, 72});
+      add_round(list, 21, '{42, 48});
+      add_round(list, 25, '{46, 62, 78});
+      unpack_weights(32'h52ED_9321, table_in);
+      pace(GROUP_STORE);
+      run_window("store bound, 52ED9321", list, 1'b1, 26, table_in);
+    endtask
+
+    // Candidates are drawn on a seed of their own, so every bench seed runs the same windows, and
+    // the state of the bench's draws is put back before they run. Half of the windows have flat
+    // weights and grow in one or two steps, the other half random weights and many steps.
+    task near_full_windows();
+      process thread;
+      string bench_state;
+      int found[2];
+      int count;
+      int kind;
+      int rate;
+      int table_in[8];
+      string name;
+      int rates[NearFullWindows];
+      int kinds[NearFullWindows];
+      int tables[NearFullWindows][8];
+      int lists[NearFullWindows][$];
+
+      thread = process::self();
+      bench_state = thread.get_randstate();
+      thread.srandom(NearFullSeed);
+      found = '{0, 0};
+      count = 0;
+      for (int draw = 0; draw < NearFullDraws && count < NearFullWindows; draw++) begin
+        kind = draw % 2;
+        if (kind == 0) begin
+          rate = 600 + $urandom_range(300);
+          table_in = WeightsFlat;
+        end else begin
+          rate = 100 + $urandom_range(200);
+          foreach (table_in[k]) table_in[k] = $urandom_range(15);
+        end
+        if (found[kind] == NearFullWindows / 2) continue;
+        sampled_defects(26, 1'b1, rate, lists[count]);
+        model.run(lists[count], table_in);
+        if (model.store_bound < NearFullLow || model.store_bound > StoreLimit) continue;
+        rates[count]  = rate;
+        kinds[count]  = kind;
+        tables[count] = table_in;
+        found[kind]++;
+        count++;
+      end
+      thread.set_randstate(bench_state);
+
+      for (int w = 0; w < count; w++) begin
+        name = $sformatf("near full %0d/100k %s", rates[w], (kinds[w] == 0) ? "flat" : "weights");
+        pace(GROUP_NEAR_FULL);
+        run_window(name, lists[w], 1'b1, 26, tables[w]);
+      end
+      if (count < NearFullWindows) begin
+        $error("near-full windows: %0d of %0d found in %0d draws", count, NearFullWindows,
+               NearFullDraws);
+        failed++;
+      end
     endtask
   endclass
 
