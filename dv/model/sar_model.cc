@@ -305,6 +305,8 @@ class Growth {
     stored_.assign(edges, 0);
     grown_.assign(edges, 0);
     remaining_.assign(edges, 0);
+    stored_step_.assign(edges, 0);
+    candidate_step_.assign(edges, 0);
     for (int v : defects) {
       parity_[v] = 1;
       mark_clustered(v);
@@ -322,7 +324,8 @@ class Growth {
   bool active_root(int root) const { return parity_[root] && !boundary_[root]; }
 
   void run(WindowOut* out) {
-    for (;;) {
+    int kept_found = 0;
+    for (int step = 1;; ++step) {
       // active clusters
       bool any = false;
       for (int v : clustered_list_)
@@ -333,17 +336,36 @@ class Growth {
       if (!any) break;
 
       // expansion
+      int unexpanded = 0;
       std::vector<int> to_expand;
-      for (int v : clustered_list_)
-        if (!expanded_[v] && active_root(find(v))) to_expand.push_back(v);
+      for (int v : clustered_list_) {
+        if (expanded_[v]) continue;
+        ++unexpanded;
+        if (active_root(find(v))) to_expand.push_back(v);
+      }
       for (int v : to_expand) {
         expanded_[v] = 1;
         for (int addr : lat_.incident[v]) {
-          if (stored_[addr]) continue;
+          if (stored_[addr]) {
+            // a kept edge found again takes a second entry
+            if (!grown_[addr] && stored_step_[addr] < step && candidate_step_[addr] != step - 1) ++kept_found;
+            continue;
+          }
           stored_[addr] = 1;
+          stored_step_[addr] = step;
           remaining_[addr] = weights_[lat_.edges[addr].cls] & 15;
           open_.push_back(addr);
         }
+      }
+
+      // store bound
+      int bound = int(open_.size()) + unexpanded + kept_found;
+      if (bound > out->store_bound) {
+        out->store_bound = bound;
+        out->bound_step = step;
+        out->bound_edges = int(open_.size());
+        out->bound_vertices = unexpanded;
+        out->bound_kept = kept_found;
       }
 
       // edge-store demand
@@ -368,6 +390,7 @@ class Growth {
           if (ra != rb && (active_root(ra) || active_root(rb))) candidates.push_back(addr);
         }
       }
+      for (int addr : candidates) candidate_step_[addr] = step;
       if (candidates.empty()) break;
       ++out->steps;
 
@@ -428,6 +451,7 @@ class Growth {
   std::vector<int> clustered_list_;
   std::vector<char> stored_, grown_;
   std::vector<int> remaining_;
+  std::vector<int> stored_step_, candidate_step_;  // 0 before the first step
   std::vector<int> open_;  // stored and not grown
 };
 
@@ -452,6 +476,15 @@ WindowOut decode_window(const WindowIn& in) {
   }
   if (int(out.defects.size()) > kDefectDepth) {
     out.defect_overflow = true;
+
+    // the store bound still counts every growth step
+    WindowOut trial;
+    Growth(lat, in.weights, out.defects).run(&trial);
+    out.store_bound = trial.store_bound;
+    out.bound_step = trial.bound_step;
+    out.bound_edges = trial.bound_edges;
+    out.bound_vertices = trial.bound_vertices;
+    out.bound_kept = trial.bound_kept;
     return out;
   }
 

@@ -73,6 +73,11 @@ struct WindowOut {
   bool peel_overflow = false;      // a cluster of more than 546 vertices
   int store_demand = 0;            // largest edge-store count of the specification's failure rule
   bool store_overflow = false;     // store_demand above 1,024: must fail
+  int store_bound = 0;             // the specification's store bound, largest E + V + R of a growth step
+  int bound_step = 0;              // growth step, from 1, where store_bound is first reached
+  int bound_edges = 0;             // E, V and R of that step
+  int bound_vertices = 0;
+  int bound_kept = 0;
   int steps = 0;
   bool peel_fault = false;         // a seed left odd with no boundary link
   bool failed() const { return defect_overflow || peel_overflow || store_overflow; }

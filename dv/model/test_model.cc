@@ -387,6 +387,70 @@ void test_windows() {
   }
 }
 
+// store bound
+
+std::string bound_text(const WindowOut& out) {
+  return std::to_string(out.store_bound) + " at step " + std::to_string(out.bound_step) + ", E " +
+         std::to_string(out.bound_edges) + " V " + std::to_string(out.bound_vertices) + " R " +
+         std::to_string(out.bound_kept);
+}
+
+bool bound_is(const WindowOut& out, int bound, int step, int edges, int vertices, int kept) {
+  return out.store_bound == bound && out.bound_step == step && out.bound_edges == edges &&
+         out.bound_vertices == vertices && out.bound_kept == kept;
+}
+
+void test_store_bound() {
+  {
+    WindowOut out = decode_window(window_of({}));
+    expect(bound_is(out, 0, 0, 0, 0, 0), "no growth step, no store bound", bound_text(out));
+  }
+  {
+    // both checks of qubit (6, 6) have 8 edges and share one; every edge weighs 8 and grows in step 1
+    WindowOut out = decode_window(window_of({vertex(3, 6, 3), vertex(3, 7, 2)}));
+    expect(bound_is(out, 17, 1, 15, 2, 0) && out.store_demand == 15, "store bound of a bulk pair",
+           bound_text(out));
+  }
+  {
+    // One closed round with class 0 at 1, class 3 at 1 and the rest at 15, so that growth runs
+    // along the class-0 diagonals, chain A from check (0, 0) and chain B from check (0, 1), where
+    // A[k] is plaquette (k, k + 1) and B[k] is plaquette (k, k + 3). A[0] and A[2] merge in step 1
+    // into an even cluster with A[1] and A[3] unexpanded. B[5] grows one vertex each way a
+    // step, B[1] joins in step 4, and its expansion in step 5 finds the class-1 edge to A[2],
+    // stored in step 1 and no candidate in step 4, so R = 1. B[9] reaches both column-12 edges in
+    // step 5 and growth ends.
+    //   step 1: E 10 (A[0] 2, A[2] 4, B[5] 4), V 3, 5 grown
+    //   steps 2 to 4: 6 new edges each, 2 grown each, V 4 (A[1], A[3] and B's two ends)
+    //   step 5: E 33 - 11 = 22, V 4, R 1
+    WindowIn in = window_of({vertex(0, 0, 0), vertex(0, 2, 1), vertex(0, 5, 3)}, 1, true);
+    in.weights = {1, 15, 15, 1, 15, 15, 15, 15};
+    WindowOut out = decode_window(in);
+    expect(bound_is(out, 27, 5, 22, 4, 1) && out.steps == 5, "store bound with a kept edge found again",
+           bound_text(out));
+    expect(out.store_demand == 24 && out.grown.size() == 14 && !out.failed(), "edge-store count beside the bound",
+           std::to_string(out.store_demand));
+
+    // Without A[0], chain A stays active and grows to column 12 in step 10. The class-1 edges
+    // that A[4] to A[7] find in steps 3 to 6 were stored in the same step or were candidates in
+    // the step before, so they are not kept. B reaches the boundary in step 5, and the edges
+    // that A[8] to A[10] find to B[7] to B[9] in steps 7 to 9 are kept.
+    //   step 10: E 32 (54 stored, 22 grown), V 2 (A[11] and B[0]), R 3
+    in = window_of({vertex(0, 2, 1), vertex(0, 5, 3)}, 1, true);
+    in.weights = {1, 15, 15, 1, 15, 15, 15, 15};
+    out = decode_window(in);
+    expect(bound_is(out, 37, 10, 32, 2, 3) && out.steps == 10 && out.grown.size() == 24,
+           "store bound counts only edges that no candidate kept", bound_text(out));
+  }
+  {
+    // 513 defects fill rounds 0 to 5 and nine checks of round 6
+    std::vector<int> many;
+    for (int v = 0; v < 513; ++v) many.push_back(v);
+    WindowOut out = decode_window(window_of(many));
+    expect(out.defect_overflow && out.store_bound > kStoreDepth && out.bound_vertices >= 513,
+           "a defect-store overflow exceeds the store bound", bound_text(out));
+  }
+}
+
 // random windows
 
 void test_random() {
@@ -408,6 +472,12 @@ void test_random() {
         for (int c = 0; c < kChecks; ++c) in.carry_in[c] = sampler.rng().chance(p * 10);
       WindowOut out = decode_window(in);
       ++windows;
+      if (out.store_bound < out.store_demand ||
+          out.bound_edges + out.bound_vertices + out.bound_kept != out.store_bound ||
+          out.store_bound < int(out.defects.size())) {
+        ++bad;
+        if (first.empty()) first = "store bound " + std::to_string(out.store_bound) + " below its count or parts";
+      }
       if (out.failed()) {
         ++overflow;
         continue;
@@ -861,6 +931,7 @@ int main() {
   test_lattice();
   test_packing();
   test_windows();
+  test_store_bound();
   test_random();
   test_stream();
   std::printf("model: %d passed, %d failed\n", passed, failed);
