@@ -152,6 +152,10 @@ class LoopbackDut : public Dut {
     if (faulty && fault_ == "carry") out.carry_out.flip(5);
     if (faulty && fault_ == "generation") rec.generation ^= 1;
     if (faulty && fault_ == "drop") return;
+    if (faulty && fault_ == "edge_store") {
+      rec.failed = true;
+      rec.cause = sar::kEdge;
+    }
     if (!rec.failed) {
       rec.flips = out.flips;
       rec.observable = out.observable;

@@ -301,6 +301,7 @@ void Scoreboard::on_record(const std::array<uint32_t, 8>& words, bool tlast, uin
   }
 
   if (run) {
+    if (rec.failed && rec.cause == sar::kEdge) check_edge_store(rec, *run, cycle);
     if (!rec.failed && have_group) {
       check_window(rec, group, *run, have_carry ? &dut_carry : nullptr, cycle);
     } else {
@@ -310,11 +311,30 @@ void Scoreboard::on_record(const std::array<uint32_t, 8>& words, bool tlast, uin
   }
 }
 
+// the window of a record, decoded with the table of its opening and the carry it received
+bool Scoreboard::window_input(const sar::Record& rec, const Run& run, sar::WindowIn* in) const {
+  int rounds = rec.final_window ? rec.rounds : sar::kWindowRounds;
+  uint64_t first = rec.first_round;
+  if (rounds < 1 || first + rounds > run.meas.size()) return false;
+  in->final_window = rec.final_window;
+  in->weights = unpack_weights(tables_[rec.generation & 15]);
+  in->carry_in = run.carry_valid ? run.carry : sar::Checks();
+  in->events.clear();
+  for (int t = 0; t < rounds; ++t) {
+    uint64_t r = first + t;
+    sar::Checks events = run.meas[r];
+    if (r > 0) events ^= run.meas[r - 1];
+    in->events.push_back(events);
+  }
+  return true;
+}
+
 void Scoreboard::check_window(const sar::Record& rec, const CommitGroup& group, Run& run,
                               const sar::Checks* dut_carry, uint64_t cycle) {
   int rounds = rec.final_window ? rec.rounds : sar::kWindowRounds;
   uint64_t first = rec.first_round;
-  if (rounds < 1 || first + rounds > run.meas.size()) {
+  sar::WindowIn in;
+  if (!window_input(rec, run, &in)) {
     error(cycle, "window at round " + std::to_string(first) + " of " + std::to_string(rounds) +
                      " rounds is beyond the rounds taken");
     run.carry_valid = false;
@@ -327,16 +347,6 @@ void Scoreboard::check_window(const sar::Record& rec, const CommitGroup& group, 
                      std::to_string(!rec.final_window) + " and " + std::to_string(rounds - 1));
   }
 
-  sar::WindowIn in;
-  in.final_window = rec.final_window;
-  in.weights = unpack_weights(tables_[rec.generation & 15]);
-  if (run.carry_valid) in.carry_in = run.carry;
-  for (int t = 0; t < rounds; ++t) {
-    uint64_t r = first + t;
-    sar::Checks events = run.meas[r];
-    if (r > 0) events ^= run.meas[r - 1];
-    in.events.push_back(events);
-  }
   sar::WindowOut out = sar::decode_window(in);
 
   // edges emitted an odd number of times
@@ -393,6 +403,24 @@ void Scoreboard::check_window(const sar::Record& rec, const CommitGroup& group, 
   } else {
     run.carry_valid = false;
   }
+}
+
+// no window whose store bound is 1,024 or less may fail on the edge store
+void Scoreboard::check_edge_store(const sar::Record& rec, const Run& run, uint64_t cycle) {
+  std::string where = "window at round " + std::to_string(rec.first_round) + ": ";
+  sar::WindowIn in;
+  if (!window_input(rec, run, &in)) {
+    error(cycle, where + "failed with cause edge store, and its rounds were not all taken");
+    return;
+  }
+  sar::WindowOut out = sar::decode_window(in);
+  if (out.store_bound > sar::kStoreDepth) return;
+  error(cycle, where + "failed with cause edge store, but its store bound is " +
+                   std::to_string(out.store_bound) + " (E " + std::to_string(out.bound_edges) +
+                   ", V " + std::to_string(out.bound_vertices) + ", R " +
+                   std::to_string(out.bound_kept) + " in growth step " +
+                   std::to_string(out.bound_step) + "), which does not exceed " +
+                   std::to_string(sar::kStoreDepth));
 }
 
 void Scoreboard::finish() {

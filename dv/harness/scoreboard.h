@@ -115,8 +115,10 @@ class Scoreboard {
   uint64_t beats = 0;
 
  private:
+  bool window_input(const sar::Record& rec, const Run& run, sar::WindowIn* in) const;
   void check_window(const sar::Record& rec, const CommitGroup& group, Run& run,
                     const sar::Checks* dut_carry, uint64_t cycle);
+  void check_edge_store(const sar::Record& rec, const Run& run, uint64_t cycle);
   void error(uint64_t cycle, const std::string& text);
   static bool mapped(uint32_t addr) { return (addr & 0xFFC) < kRegEnd; }
   static bool writable(uint32_t addr) {
