@@ -227,6 +227,65 @@ void test_peel_stack_overflow(Bench& b) {
   b.check_registers("after the peel-stack overflows");
 }
 
+// events of a run, as in-round check indices by round
+using EventList = std::vector<std::pair<int, std::vector<int>>>;
+
+std::vector<Checks> events_of(int rounds, const EventList& list) {
+  std::vector<Checks> events(rounds);
+  for (const auto& [round, checks] : list) {
+    for (int c : checks) events[round].set(c);
+  }
+  return events;
+}
+
+std::string bound_text(const sar::WindowOut& out) {
+  return std::to_string(out.store_bound) + " at growth step " + std::to_string(out.bound_step) +
+         " (E " + std::to_string(out.bound_edges) + ", V " + std::to_string(out.bound_vertices) +
+         ", R " + std::to_string(out.bound_kept) + ")";
+}
+
+// store bounds of a run of two windows, window 1 with and without the carry of window 0
+void report_bounds(int run, const std::vector<Checks>& events, uint32_t table) {
+  sar::WindowIn first;
+  first.events.assign(events.begin(), events.begin() + sar::kWindowRounds);
+  first.weights = unpack_weights(table);
+  sar::WindowOut head = sar::decode_window(first);
+  std::printf("note: run %d window 0: %zu defects, store bound %s\n", run, head.defects.size(),
+              bound_text(head).c_str());
+  sar::WindowIn second;
+  second.events.assign(events.begin() + sar::kHalfRounds, events.end());
+  second.final_window = true;
+  second.weights = unpack_weights(table);
+  sar::WindowOut alone = sar::decode_window(second);
+  second.carry_in = head.carry_out;
+  sar::WindowOut carried = sar::decode_window(second);
+  std::printf("note: run %d window 1: store bound %s with the carry of window 0, %s without\n",
+              run, bound_text(carried).c_str(), bound_text(alone).c_str());
+}
+
+// two runs whose first windows peak near the 1,024 entries of the boundary-edge store
+void test_edge_store_lanes(Bench& b) {
+  const uint32_t tables[] = {0xB00A00E2, 0x52ED9321};
+  const EventList runs[] = {
+      {{0, {25, 30, 61, 66}}, {6, {57, 64}}, {7, {57, 63}}, {8, {74}}, {9, {74}},
+       {10, {18, 25, 54, 60}}, {12, {7}}, {13, {7, 32, 39}}, {14, {12, 21, 27}}, {16, {5}},
+       {17, {1, 5, 6, 54}}, {18, {39, 45, 54, 55, 62}}, {19, {26, 34, 41}}, {20, {31}},
+       {22, {9}}, {23, {15}}, {24, {41, 43, 46}}, {25, {49}}},
+      {{0, {6, 13, 68}}, {1, {41, 56, 68, 82}}, {2, {41, 56, 82}}, {4, {10, 17}},
+       {11, {19, 27}}, {12, {19, 27}}, {16, {60}}, {17, {54, 56, 60}}, {18, {54, 56}},
+       {19, {0, 19, 60, 72}}, {20, {0, 25, 72}}, {21, {42, 48}}, {25, {46, 62, 78}}},
+  };
+  b.write(kRegBudget, 0xFFFF);
+  for (int run = 0; run < 2; ++run) {
+    std::vector<Checks> events = events_of(39, runs[run]);
+    report_bounds(run, events, tables[run]);
+    b.write(kRegWeights, tables[run]);
+    b.source.push(beats(events));
+    b.drain();
+  }
+  b.check_registers("after the two runs");
+}
+
 void test_weights_rewrite(Bench& b) {
   b.traffic_from_params();
   int windows = static_cast<int>(b.test.integer("windows", 12));
@@ -834,6 +893,7 @@ Register empty_window("empty_window", test_empty_window);
 Register edge_store_overflow("edge_store_overflow", test_edge_store_overflow);
 Register defect_store_overflow("defect_store_overflow", test_defect_store_overflow);
 Register peel_stack_overflow("peel_stack_overflow", test_peel_stack_overflow);
+Register edge_store_lanes("edge_store_lanes", test_edge_store_lanes);
 Register weights_rewrite("weights_rewrite", test_weights_rewrite);
 Register final_flag("final_flag", test_final_flag);
 Register final_long("final_long", test_final_long);
