@@ -33,9 +33,12 @@ of times), the flip mask, the observable, the carry and the failure predictions 
 =================== ================================================================
 result              meaning
 =================== ================================================================
-``defect_overflow`` more than 512 defects, in which case growth is not run
+``defect_overflow`` more than 512 defects, where growth runs only for the store bound
 ``store_demand``    the largest edge-store count of any growth step, taken after step 2
 ``store_overflow``  ``store_demand`` above 1,024
+``store_bound``     the largest store bound of any growth step, with the step where it
+                    peaks (``bound_step``) and its parts there (``bound_edges``,
+                    ``bound_vertices`` and ``bound_kept``)
 ``peel_overflow``   a cluster of more than 546 vertices
 ``peel_fault``      a seed left odd with no boundary link, never set after correct growth
 =================== ================================================================
@@ -44,6 +47,15 @@ The edge-store count is the number of stored edges that are neither grown nor in
 endpoints in one cluster) plus the clustered vertices not yet expanded. Edges to the boundary
 vertex are never internal, so they count for as long as they stay stored, whether or not their
 cluster is active.
+
+The store bound of a growth step is E + V + R, taken in every step whose step 2 runs. E is the
+number of stored edges that are not grown after step 2, internal ones included. V is the number
+of clustered vertices not expanded before step 2, which in the first step are the defects. R
+counts the kept edges that the expansions of this step and of the steps before have found. An
+edge is kept when it was stored before step 2 of the step, is not grown and was no candidate in
+step 3 of the step before, so an internal edge is kept and an edge stored in the same step 2 is
+not. A step's store bound is never below its edge-store count, so ``store_overflow`` implies a
+store bound above 1,024.
 
 ``incidence_check`` xors a correction through the lattice incidence and compares the result with
 the window's defects. It names the first vertex at which they differ, or an edge that does not
@@ -74,18 +86,25 @@ no observable, and its cause is 1 to 5. A closing record is failed with cause se
 ================================= ===========================================================
 model prediction                  records accepted
 ================================= ===========================================================
-normal window                     the predicted flips and observable, or a failed record with
-                                  cause budget or edge store
-defect store overflow             failed with cause defect store, edge store or budget
-edge-store count above 1,024      failed with cause edge store or budget
-peel stack overflow               failed with cause peel stack, edge store or budget
+normal window                     the predicted flips and observable
+defect store overflow             failed with cause defect store
+edge-store count above 1,024      failed with cause edge store
+peel stack overflow               failed with cause peel stack
+store bound above 1,024           failed with cause edge store
+any window                        failed with cause budget
 ================================= ===========================================================
 
-Budget expiry depends on timing only, and below the count of 1,024 an edge-store failure depends
-on when the design frees entries, so both are accepted for any window. A defect-store or
-peel-stack failure is accepted only where the model predicts it. A window that the design failed
-hands on no carry, and the model continues from that outcome. Accepted failures are counted per
-cause in ``summary``.
+A record is accepted when a row that fits its window allows it. Budget expiry depends on timing
+only. A window whose store bound does not exceed 1,024 never fails with cause edge store, and
+above that bound an edge-store failure depends on when the design frees entries. A defect-store
+or peel-stack failure is accepted only where the model predicts it. A window that the design
+failed hands on no carry, and the model continues from that outcome. Accepted failures are
+counted per cause in ``summary``.
+
+``check_record`` itself accepts an edge-store failure for any window. The top-level scoreboard
+applies the store-bound row. It decodes the failed window with the weight table of its opening
+and the carry that the window received, and it refuses the record with a message that names the
+window, the cause and the store bound with its parts.
 
 Weight tables
 -------------

@@ -6,7 +6,9 @@ The top level, sar_ufd, is verified by a C++ testbench that drives its three por
 source sends rounds, a sink takes records with programmable stalls, and an APB master reads and
 writes the registers. Every record is checked against the reference model, and the registers are
 checked against the counts that the testbench keeps. The top-level tests, with their seeds and
-parameters, are listed in ``dv/tests/cases/top.list``.
+parameters, are listed in ``dv/tests/cases/top.list``. Among them, edge_store_lanes sends two runs
+whose first windows have store bounds of 1,013 and 1,053, on either side of the 1,024 entries of
+the boundary-edge store.
 
 Coverage
 ========
