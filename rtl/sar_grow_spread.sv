@@ -188,11 +188,12 @@ module sar_grow_spread
     all_ready  = 1'b1;
     pick_count = '0;
     for (int p = 0; p < Lanes; p++) begin
+      logic reached;
+      reached = 1'b0;
       for (int l = 0; l < Lanes; l++) begin
-        if (lane_take[l] && lane_offset[l] == LaneWidth'(p)) begin
-          pick_count = LaneWidth'(p + 1);
-        end
+        reached = reached || (lane_take[l] && lane_offset[l] >= LaneWidth'(p));
       end
+      pick_count = pick_count + LaneWidth'(reached);
     end
     for (int l = 0; l < Lanes; l++) begin
       all_ready = all_ready && (!lane_take[l] || insert_ready[l]);
