@@ -3,7 +3,8 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had only the requirements and
-the plan, and a second time later (findings 17 to 22). Each finding was worked through as a
+the plan, and a second time later (findings 17 to 22). Finding 23 was found after release, in a
+window that no test held until then. Each finding was worked through as a
 concrete case, and the design was changed to remove it. The last column names the test or run
 that covers it. Top tests are cases of the top-level test list, names that start with tb are unit benches with the
 case named in their log, and make targets are runs outside the test list.
@@ -162,3 +163,15 @@ case named in their log, and make targets are runs outside the test list.
      - The timestamp queue is six deep (three slots, two queued records and one beat waiting for
        a slot), and an assertion checks that it never overflows.
      - top test timestamp_queue, sequencer checker, formal sar_seq prove
+   * - 23
+     - Each growth lane allocates only from its own quarter of the boundary-edge store, and edges
+       are grown and dropped wherever they lie, so the lanes' occupancies drift apart. A window of
+       41 defects with weights 0xB00A00E2, whose store bound is 1,013, fails with cause edge store
+       while 16 entries are free in the other lanes.
+     - high
+     - Each lane counts its unclaimed entries, and the spread passes over a lane without one, so
+       an edge finds no entry only when none of the 1,024 is free. The specification gives the
+       store bound below which no window fails on the store, and the scoreboard refuses such a
+       failure.
+     - top test edge_store_lanes, tb_grow and tb_core windows *store bound* and *near full*, lane
+       checker (claims counted, no lane allocation fails)
