@@ -78,10 +78,21 @@ module sar_graph_chk
   // request handshakes
   for (genvar p = 0; p < 2; p++) begin : g_vtx_port
     coord_t vertex;
+    coord_t vertex_q;
+    logic   expand_q;
     tag_t   tag;
+    tag_t   tag_q;
 
     assign vertex = vtx_req_vertex[p];
     assign tag = vtx_req_tag[p];
+
+    // Past values are kept in registers of the checker, because Verilator takes $stable of a
+    // signal declared in a generate loop from another iteration.
+    always_ff @(posedge clk) begin
+      vertex_q <= vertex;
+      expand_q <= vtx_req_expand[p];
+      tag_q <= tag;
+    end
 
     a_vtx_hold :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -94,13 +105,7 @@ module sar_graph_chk
     a_vtx_stable :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
         vtx_req_valid[p] && !vtx_req_ready[p] |=>
-        $stable(
-        vertex
-    ) && $stable(
-        vtx_req_expand[p]
-    ) && $stable(
-        tag
-    ))
+        vertex === vertex_q && vtx_req_expand[p] === expand_q && tag === tag_q)
     else begin
       failures++;
       $error("vertex port %0d changed a waiting request", p);
@@ -150,16 +155,27 @@ module sar_graph_chk
 
   for (genvar p = 0; p < Lanes; p++) begin : g_edge_port
     edge_op_e op;
+    edge_op_e op_q;
     edge_ref_t edge_ref;
+    edge_ref_t edge_ref_q;
     edge_state_t wdata;
+    edge_state_t wdata_q;
     edge_state_t rdata;
     tag_t tag;
+    tag_t tag_q;
 
     assign op = edge_req_op[p];
     assign edge_ref = edge_req_edge[p];
     assign wdata = edge_req_wdata[p];
     assign tag = edge_req_tag[p];
     assign rdata = edge_rsp_rdata[p];
+
+    always_ff @(posedge clk) begin
+      op_q <= op;
+      edge_ref_q <= edge_ref;
+      wdata_q <= wdata;
+      tag_q <= tag;
+    end
 
     a_edge_rdata_known :
     assert property (@(posedge clk) disable iff (!rst_n) edge_rsp_valid[p] |-> !$isunknown(rdata))
@@ -179,15 +195,7 @@ module sar_graph_chk
     a_edge_stable :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
         edge_req_valid[p] && !edge_req_ready[p] |=>
-        $stable(
-        op
-    ) && $stable(
-        edge_ref
-    ) && $stable(
-        wdata
-    ) && $stable(
-        tag
-    ))
+        op === op_q && edge_ref === edge_ref_q && wdata === wdata_q && tag === tag_q)
     else begin
       failures++;
       $error("edge port %0d changed a waiting request", p);

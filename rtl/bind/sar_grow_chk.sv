@@ -265,10 +265,19 @@ module sar_grow_chk
 
   for (genvar i = 0; i < Lanes; i++) begin : g_lane
     logic [$bits(uf_op_e)+2*VertexWidth+TagWidth-1:0] uf_request;
+    logic [$bits(uf_op_e)+2*VertexWidth+TagWidth-1:0] uf_request_q;
     logic [$bits(edge_op_e)+$bits(edge_ref_t)+$bits(edge_state_t)+TagWidth-1:0] edge_request;
+    logic [$bits(edge_op_e)+$bits(edge_ref_t)+$bits(edge_state_t)+TagWidth-1:0] edge_request_q;
 
     assign uf_request   = {uf_req_op[i], uf_req_a[i], uf_req_b[i], uf_req_tag[i]};
     assign edge_request = {edge_req_op[i], edge_req_edge[i], edge_req_wdata[i], edge_req_tag[i]};
+
+    // Past values are kept in registers of the checker, because Verilator takes $stable of a
+    // signal declared in a generate loop from another iteration.
+    always_ff @(posedge clk) begin
+      uf_request_q   <= uf_request;
+      edge_request_q <= edge_request;
+    end
 
     a_uf_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -283,10 +292,7 @@ module sar_grow_chk
 
     a_uf_held :
     assert property (@(posedge clk) disable iff (!rst_n || drop || clear)
-        uf_req_valid[i] && !uf_req_ready[i] |=> uf_req_valid[i] &&
-        $stable(
-        uf_request
-    ))
+        uf_req_valid[i] && !uf_req_ready[i] |=> uf_req_valid[i] && uf_request === uf_request_q)
     else begin
       failures++;
       $error("lane %0d: root-table request withdrawn or changed before it was taken", i);
@@ -348,9 +354,7 @@ module sar_grow_chk
     a_edge_held :
     assert property (@(posedge clk) disable iff (!rst_n || drop || clear)
         edge_req_valid[i] && !edge_req_ready[i] |=> edge_req_valid[i] &&
-        $stable(
-        edge_request
-    ))
+        edge_request === edge_request_q)
     else begin
       failures++;
       $error("lane %0d: edge request withdrawn or changed before it was taken", i);

@@ -111,7 +111,9 @@ module sar_uf_chk
     end
 
     logic [RequestWidth-1:0] grow_request;
+    logic [RequestWidth-1:0] grow_request_q;
     logic [RequestWidth-1:0] peel_request;
+    logic [RequestWidth-1:0] peel_request_q;
 
     assign grow_request = {
       grow_req_op[l], grow_req_a[l], grow_req_b[l], grow_req_tag[l], grow_req_peel[l]
@@ -120,12 +122,17 @@ module sar_uf_chk
       peel_req_op[l], peel_req_a[l], peel_req_b[l], peel_req_tag[l], peel_req_peel[l]
     };
 
+    // Past values are kept in registers of the checker, because Verilator takes $past of a
+    // signal declared in a generate loop from another iteration.
+    always_ff @(posedge clk) begin
+      grow_request_q <= grow_request;
+      peel_request_q <= peel_request;
+    end
+
     a_grow_request_held :
     assert property (@(posedge clk) disable iff (!rst_n || abort || clear || flush_q)
         grow_req_valid[l] && !grow_req_ready[l] |=> phase_changed ||
-        (grow_req_valid[l] && grow_request == $past(
-        grow_request
-    )))
+        (grow_req_valid[l] && grow_request == grow_request_q))
     else begin
       failures++;
       $error("grow lane %0d request changed before it was taken", l);
@@ -134,9 +141,7 @@ module sar_uf_chk
     a_peel_request_held :
     assert property (@(posedge clk) disable iff (!rst_n || abort || clear || flush_q)
         peel_req_valid[l] && !peel_req_ready[l] |=> phase_changed ||
-        (peel_req_valid[l] && peel_request == $past(
-        peel_request
-    )))
+        (peel_req_valid[l] && peel_request == peel_request_q))
     else begin
       failures++;
       $error("peel lane %0d request changed before it was taken", l);
