@@ -6,15 +6,39 @@ The top level, sar_ufd, is verified by a C++ testbench that drives its three por
 source sends rounds, a sink takes records with programmable stalls, and an APB master reads and
 writes the registers. Every record is checked against the reference model, and the registers are
 checked against the counts that the testbench keeps. The top-level tests, with their seeds and
-parameters, are listed in ``dv/tests/cases/top.list``.
+parameters, are listed in ``dv/tests/cases/top.list``, and the performance runs in
+``dv/tests/cases/perf.list``.
+
+The testbench is built on the simulator and on Verilator from the same sources and options. The
+performance runs use the same two builds, and the coverage run a third build of the same sources.
+Every build contains the cover module sar_cover, the correction monitor sar_corr_mon and the unit
+checkers below, which ``rtl/sar_ufd_chk.f`` gathers from the file lists of the units. A failed
+assertion of a checker stops the test in its cycle, and the test fails.
+
+========================= ================================================================
+file list                 checkers
+========================= ================================================================
+rtl/sar_stream_chk.f      sar_ingest_chk, sar_ingest_extract_chk, sar_seq_chk, sar_csr_chk,
+                          sar_csr_counter_chk
+rtl/sar_graph_chk.f       sar_graph_chk
+rtl/sar_grow_chk.f        sar_grow_chk, sar_grow_lane_chk, sar_grow_walk_chk
+rtl/sar_uf_chk.f          sar_uf_chk, sar_uf_bank_chk, sar_uf_buffer_chk
+rtl/sar_peel_chk.f        sar_peel_chk, sar_peel_ctx_chk, sar_peel_query_chk, sar_commit_chk
+========================= ================================================================
+
+The unit testbenches bind the same checkers to their units.
 
 Coverage
 ========
 
-``make coverage`` builds sar_ufd and the testbench with Verilator line and user coverage, runs
-the top-level list and merges the data of every test. Line and branch coverage of the design must
-each reach 90%, and every cover point must be hit at least once. A coverage file that cannot be
-read or a cover point missing from the data fails the check.
+``make coverage`` builds sar_ufd, the checkers and the testbench with Verilator line and user
+coverage, runs the top-level list and merges the data of every test. Verilator instruments the
+checkers as well, so every file in ``rtl/bind`` (the checkers and their bind files) is left out of
+the line and branch counts by its path. The counts hold the design, the RAM wrapper with the
+macros' simulation model, and the correction monitor sar_corr_mon (19 lines, 16 branches). Line
+and branch coverage must each reach 90%, and every cover point must be hit at least once. A
+coverage file that cannot be read, a count with no line of the design, or a cover point missing
+from the data fails the check.
 
 Cover points
 ============
@@ -75,12 +99,12 @@ Results
 ========================== ======================== ========
 measure                    result                   target
 ========================== ======================== ========
-lines                      2,533 of 2,571 (98.5%)   90%
-branches                   1,345 of 1,364 (98.6%)   90%
+lines                      2,535 of 2,573 (98.5%)   90%
+branches                   1,347 of 1,366 (98.6%)   90%
 cover points               31 of 31 hit             all
 ========================== ======================== ========
 
-The run takes about 7 minutes on eight cores.
+The run took 16 minutes with two jobs on eight cores that other simulations shared.
 
 Gate-level simulation
 =====================
@@ -103,7 +127,8 @@ filled at random (``+sar_ram_random``). The scoreboard checks every record again
 model, and the registers are read back at the end of the traffic. The netlist has no interface
 instances, so the module sar_corr_mon_gate fills instances of corr, carry and ctrl from the ports
 of sar_peel, sar_commit and sar_seq and passes them to sar_corr_mon. The incidence, recompute and
-carry checks then run on every window, as they do on the RTL. The cover module is not bound.
+carry checks then run on every window, as they do on the RTL. Neither the checkers nor the cover
+module is bound.
 
 ========== ==== ========================================================================
 case       seed parameters

@@ -5,6 +5,7 @@ HARNESS_JOBS ?= $(NPROC)
 TOP_SIM ?= simulator
 TOP_LIST ?= dv/tests/cases/top.list
 TOP_FILELIST ?= rtl/sar_ufd.f
+TOP_CHECKERS := rtl/sar_ufd_chk.f
 PERF_LIST ?= dv/tests/cases/perf.list
 TOP_ONLY ?=
 TOP_ARGS ?=
@@ -21,9 +22,9 @@ HARNESS_HEADERS := $(wildcard $(HARNESS_DIR)/*.h dv/common/*.h dv/model/*.h dv/s
 HARNESS_CFLAGS := -std=c++17 -O2
 VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)
 
-# the two builds; both read the same options and harness
+# every build reads the same options, checkers and harness
 TOP_VERILATE_OPTIONS := --cc --exe --build -j $(HARNESS_JOBS) --assert -Wno-fatal -Wno-lint \
-  --top-module sar_ufd -f $(TOP_FILELIST) $(HARNESS_SV) $(HARNESS_CXX) \
+  --top-module sar_ufd -f $(TOP_FILELIST) -f $(TOP_CHECKERS) $(HARNESS_SV) $(HARNESS_CXX) \
   -CFLAGS "$(HARNESS_CFLAGS)" -o sim
 TOP_VERILATOR_BUILD = $(VERILATOR) $(TOP_VERILATE_OPTIONS) --Mdir $(HARNESS_BUILD)/verilator
 TOP_COVERAGE_BUILD = $(VERILATOR) $(TOP_VERILATE_OPTIONS) --coverage-line --coverage-user \
@@ -37,6 +38,15 @@ COVERAGE_TARGET ?= 90
 TOP_COVERAGE_MERGE = $(VERILATOR_COVERAGE) --write $(TOP_COVERAGE_DIR)/merged.dat
 TOP_COVERAGE_SPLIT = awk 'index($$0, "\001t\002user\001") == 0'
 TOP_COVERAGE_REPORT = $(VERILATOR_COVERAGE) --write-info $(TOP_COVERAGE_DIR)/coverage.info
+
+# lines and branches of the design, without the checkers and their bind files in rtl/bind
+TOP_COVERAGE_COUNT = awk -F '[:,]' -v target=$(COVERAGE_TARGET) \
+  '/^SF:/ { own = index($$0, "rtl/bind/") == 0 } \
+   own && /^DA:/ { n++; if ($$3 > 0) h++ } own && /^BRDA:/ { b++; if ($$5 > 0) c++ } \
+   END { if (!n || !b) { print "top coverage: no line of the design in the data"; exit 1 } \
+         printf "top coverage: lines %d of %d (%.1f%%), branches %d of %d (%.1f%%), target %d%%\n", \
+           h, n, 100 * h / n, c, b, 100 * c / b, target; \
+         exit (100 * h < target * n || 100 * c < target * b) }'
 
 # every cp_ label of the cover module must appear in the merged data with a count above zero
 TOP_COVER_MODULE := $(HARNESS_DIR)/sar_cover.sv
@@ -94,13 +104,7 @@ top-coverage:
 	  $(TOP_COVERAGE_MERGE) $(TOP_COVERAGE_DIR)/data/*.dat || exit 1; \
 	  $(TOP_COVERAGE_SPLIT) $(TOP_COVERAGE_DIR)/merged.dat > $(TOP_COVERAGE_DIR)/lines.dat; \
 	  $(TOP_COVERAGE_REPORT) $(TOP_COVERAGE_DIR)/lines.dat || exit 1; \
-	  awk -F '[:,]' -v target=$(COVERAGE_TARGET) \
-	    '/^DA:/ { n++; if ($$3 > 0) h++ } /^BRDA:/ { b++; if ($$5 > 0) c++ } \
-	    END { if (!n || !b) exit 1; \
-	          printf "top coverage: lines %d of %d (%.1f%%), branches %d of %d (%.1f%%), target %d%%\n", \
-	            h, n, 100 * h / n, c, b, 100 * c / b, target; \
-	          exit (100 * h < target * n || 100 * c < target * b) }' \
-	    $(TOP_COVERAGE_DIR)/coverage.info; covered=$$?; \
+	  $(TOP_COVERAGE_COUNT) $(TOP_COVERAGE_DIR)/coverage.info; covered=$$?; \
 	  $(TOP_COVER_POINTS) $(TOP_COVER_MODULE) $(TOP_COVERAGE_DIR)/merged.dat; points=$$?; \
 	  if [ $$status -eq 0 ] && [ $$covered -eq 0 ] && [ $$points -eq 0 ]; then \
 	    echo "[pass] top coverage"; \

@@ -185,6 +185,8 @@ weakness found by reasoning.
 - The proof of `sar_grow` needs its two-step route through a netlist of its own synthesis and
   takes 14 to 25 minutes for each netlist. A routed run beside the CI checks used up the search
   share of its second step with no answer (exit 2), and the same proof passed when run alone.
+- The performance runs (`top-perf`) build with the unit checkers bound and have not been run
+  with them. Their figures above come from release 1.0, whose builds held no checker.
 - The routed netlist has not been simulated. The gate-level test runs one seed of 12 windows at
   0.3% in two states, with no failed window, no reset in mid-stream and no register write.
 - A window with more than 512 defects always overflows the boundary-edge store during seeding
