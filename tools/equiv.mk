@@ -2,6 +2,11 @@ EQCHECK ?= eqcheck
 EQUIV_ROOT ?= build/equiv
 EQUIV_BUDGET ?= 1800
 EQUIV_DIRECT_BUDGET ?= 600
+# The netlist-to-netlist step of a guided proof searches for the relation between registers that
+# the two syntheses chose otherwise. eqcheck gives that search a share of the budget, which ran out
+# at about 480 s for sar_grow on a loaded machine, so this step gets a larger budget and share.
+EQUIV_GUIDE_BUDGET ?= 3000
+EQUIV_GUIDE_SEARCH ?= 2400
 EQUIV_THREADS ?= 4
 EQUIV_NETLISTS ?= synth routed
 EQUIV_LIBS := $(filter $(LIB_DIR)/fakeram7_%,$(SYNTH_LIBS))
@@ -34,13 +39,14 @@ $(call checked,equiv guides $(1),$(EQUIV_ROOT)/$(1)/guides.log,\
       $(EQUIV_ROOT)/$(1)/in/guide/clock.sdc $(EQUIV_THREADS) && ) true)
 endef
 
-# $(call equiv_job,JOB,MODULE,REFERENCE,NETLIST,SDC,RESET,OPTIONS[,BUDGET]): a shell command that
-# writes and runs one job in the current folder
+# $(call equiv_job,JOB,MODULE,REFERENCE,NETLIST,SDC,RESET,OPTIONS[,BUDGET][,SEARCH]): a shell
+# command that writes and runs one job in the current folder
 define equiv_job
 if $(PYTHON) $(abspath tools/eqcheck_job.py) --reference $(3) --netlist $(4) --top $(2) \
      --sdc $(abspath $(5)) --reset $(6) --libs '$(SYNTH_LIBS)' --budget $(or $(8),$(EQUIV_BUDGET)) \
      --threads $(EQUIV_THREADS) --name $(1) $(7) > $(1).job 2> $(1).out; then \
-  timeout $$(( $(or $(8),$(EQUIV_BUDGET)) + 300 )) $(EQCHECK) --config $(1).job >> $(1).out 2>&1; \
+  $(if $(9),EQCHECK_SEARCH_S=$(9)) timeout $$(( $(or $(8),$(EQUIV_BUDGET)) + 300 )) \
+    $(EQCHECK) --config $(1).job >> $(1).out 2>&1; \
 else \
   false; \
 fi
@@ -68,7 +74,7 @@ define equiv_proof
     fi; \
     if [ $$status -eq 0 ]; then \
       log=$(2)_$(3)_guide.out; \
-      $(call equiv_job,$(2)_$(3)_guide,$(3),$(6)/$(3).v,in/$(2)/$(3).v,$(4),$(5),--netlist-reference); \
+      $(call equiv_job,$(2)_$(3)_guide,$(3),$(6)/$(3).v,in/$(2)/$(3).v,$(4),$(5),--netlist-reference,$(EQUIV_GUIDE_BUDGET),$(EQUIV_GUIDE_SEARCH)); \
       status=$$?; \
     fi; \
   fi;) \
