@@ -10,9 +10,9 @@ and their versions, are in `tools/README.rst`.
 
 `make ci` runs every check in one make, the proofs first, each with a time-out of three times its
 measured time, and sizes the jobs of each list, build and mutant run to a quarter of the cores. A
-mutant's list stops at its first failed case. On a clean clone of commit 281a4bc with an empty
-HOME, `.ci/run` passed 92 checks, with none failed, in 2,305 s on 8 cores, while two other runs of
-the checks shared the machine for part of that time. Its processes took 11,159 s of CPU time.
+mutant's list stops at its first failed case. On a clean clone of commit d95c2cb with an empty
+HOME, `.ci/run` passed 92 checks, with none failed, in 1,792 s on 8 cores, while other simulations
+shared the machine for part of that time. Its processes took 10,088 s of CPU time.
 
 # Sarissa-UFD
 
@@ -38,8 +38,8 @@ logical-observable parity. Every window ends within a programmable cycle budget.
 - Decoding graph of the d=13 lattice with spacelike, timelike and diagonal hook edges and one
   boundary vertex, generated from coordinates, 8,762 edges per window, 8 edge classes with 4-bit
   weights from an APB shadow table applied at window openings.
-- Weighted growth on a 16-bucket radix queue in four lanes over a 1,024-entry boundary-edge store,
-  with lazy expansion, frozen and dormant lists and an active-cluster count.
+- Weighted growth on a 16-bucket radix queue in four lanes that share one 1,024-entry
+  boundary-edge store, with lazy expansion, frozen and dormant lists and an active-cluster count.
 - Root table of 2,185 records in four SRAM banks, pipelined find with path compression, union by
   size, forwarding of in-flight unions and lowest-lane priority on a shared root.
 - Peeling with four search contexts and a stack per context, correction edges streamed to commit.
@@ -58,13 +58,13 @@ points, the formal proofs, the mutants and the design review.
 
 `make ci` runs every check that CI runs: lint, unit and top-level tests, elaboration, coverage,
 formal proofs and mutants. `make lint test elab` is the shorter loop. `make top-perf` runs the
-2,000-window performance runs (about 25 minutes). The release checks run outside CI:
-`make synth` synthesizes the full design, `make pnr` lays it out at both corners (about 17
+2,000-window performance runs (about 16 minutes). The release checks run outside CI:
+`make synth` synthesizes the full design, `make pnr` lays it out at both corners (about 8
 minutes), `make equiv` proves the synthesized and routed netlists equal to the RTL unit by unit
 (about 50 minutes), and `make gate-sim` and `make gate-test` simulate the synthesized netlist.
 Which tool runs each step, and their versions, are in `tools/README.rst`.
 
-## Release 1.0.1
+## Release 1.0.2
 
 Synthesis writes two netlists. The flat netlist gives the timing of the full-size design. The
 release netlist keeps the eight units as modules with the ports of their RTL, and it is the one
@@ -77,25 +77,39 @@ and the layout keeps the unit modules and ports, so the routed netlist is proved
 
 | check | netlist | result | make target |
 |---|---|---|---|
-| synthesis timing, slow corner | flat | no failing endpoint | `synth` |
-| synthesis timing, slow corner | units kept | no failing endpoint | `synth` |
+| synthesis timing, slow corner, ideal clock | flat | 55 endpoints of `sar_uf` fail, worst -27.7 ps (known issue) | `synth` |
+| synthesis timing, slow corner, ideal clock | units kept | 44 endpoints of `sar_uf` fail, worst -44.3 ps (known issue) | `synth` |
+| synthesis, layout estimate | flat, units kept | met | `synth` |
 | layout: routing, DRC, setup and hold at both corners | units kept | met | `pnr` |
 | equivalence, 8 units and the top | units kept, synthesized | proved | `equiv` |
 | equivalence, 8 units and the top | units kept, routed | proved | `equiv` |
 | from unknown values, control outputs known after reset, 12 records | units kept, synthesized | passes | `gate-sim` |
 | top-level test against the model, incidence check, backpressure | units kept, synthesized | passes | `gate-test` |
 | gate-level simulation of the routed netlist | routed | not run | none |
-| lint, elaboration, unit and top-level tests, coverage, formal proofs of `sar_uf` | RTL | pass | `lint`, `elab`, `test`, `coverage`, `formal-sar_uf_*` |
-| mutants, formal proofs of `sar_seq` | RTL | pass in `.ci/run` on a clean clone of commit ae71e47 | `ci` |
+| lint, elaboration, unit and top-level tests with the checkers bound, coverage, formal proofs, mutants | RTL | pass in `.ci/run` on a clean clone of commit d95c2cb | `ci` |
+| 2,000-window runs at 0.1%, 0.3% and 1% | RTL | pass | `top-perf` |
 
-The figures of `synth`, `pnr`, `equiv`, `gate-sim`, `gate-test` and `coverage` below were
-measured on the RTL of commit e670189, and the RTL checks of the table were run on it too. The
-layout and the proofs of the routed netlist were measured again on commit 09cc0f2, which changes
-the layout settings and not the RTL, from the same synthesized netlist. The logs of the unit
-testbenches and of the 42 top-level tests, with their cycle counts, are identical to those of
-commit b0d1237, before the change. The figures of `top-perf` were measured for release 1.0 on
-commit 7a64572 and were not run again. The mutants and the formal proofs of `sar_seq` passed in
-`.ci/run` on a clean clone of commit ae71e47, which holds the RTL of commit e670189.
+Every figure of this section was measured on the RTL of commit 5509f58, which later commits keep
+unchanged. `make equiv` proved every unit and the top of both netlists but `sar_grow`, whose
+second step, from the netlist of its own synthesis to the release netlist, ended without an answer
+on both netlists when its search for a relation between the registers ran out of its share of the
+budget, at 494 s and 455 s, while the machine ran other work. The same two jobs, run again with a
+budget of 3,000 s and a search share of 2,400 s, proved both netlists in 8 minutes. The make
+include now gives that step this budget, and `make equiv` was not run again end to end with it.
+The logs of 31 of the 42 top-level tests, with their cycle counts, are identical to those of
+release 1.0.1. Each of the other 11 holds windows in which a lane used up its quarter of the
+store.
+
+### Changes in 1.0.2
+
+The four growth lanes now share the whole boundary-edge store. Each lane keeps its lists in a
+bank of its own, and in release 1.0.1 a lane allocated only from its own quarter and failed the
+window as soon as that quarter was empty, while entries were free in the other lanes. Each lane
+now counts the free entries that no queued edge has claimed, and the spread passes over a lane
+that has none, so that an edge finds no entry only when none of the 1,024 is free. While every
+lane has room the edges are dealt as before. The specification gives the store bound below which
+no window fails on the store, and the top-level scoreboard and the growth testbench refuse such a
+failure.
 
 ### Changes in 1.0.1
 
@@ -133,23 +147,24 @@ proved.
 | 99.9th-percentile latency at 0.1%, last round beat to record beat | 1,158 cycles | 2,300 cycles | `top-perf` |
 | median latency at 0.1% | 570 cycles | none | `top-perf` |
 | windows at 1% matching the model or flagged failed | 2,000 of 2,000 | all | `top-perf` |
-| failed fraction at 1% (nearly all on the edge store) | 0.74 | reported | `top-perf` |
-| line coverage of the RTL by the top-level tests | 98.5% (2,535 of 2,573) | 90% | `coverage` |
-| branch coverage of the RTL by the top-level tests | 98.6% (1,347 of 1,366) | 90% | `coverage` |
+| failed fraction at 1% (1,469 windows on the edge store, 1,465 of them with an edge-store count above 1,024, and 3 on the budget) | 0.736 | reported | `top-perf` |
+| edge-store failures with a store bound of 1,024 or less, in every top-level and performance run | 0 | 0 | `top-perf`, `test` |
+| line coverage of the RTL by the top-level tests | 98.5% (2,579 of 2,617) | 90% | `coverage` |
+| branch coverage of the RTL by the top-level tests | 98.6% (1,381 of 1,400) | 90% | `coverage` |
 | test-plan cover points hit | 31 of 31 | all | `coverage` |
-| worst setup slack in synthesis, flat, slow corner, ideal clock before buffering | +25.8 ps (`sar_uf` context state to slot state) | 0 ps or more | `synth` |
-| worst setup slack in synthesis, units kept, the same timing | +8.3 ps (`sar_uf` slot vertex to slot state) | 0 ps or more | `synth` |
-| failing endpoints in synthesis, flat and units kept | 0, 0 | 0 | `synth` |
-| layout estimate of synthesis, flat and units kept | met by 10 ps and 1 ps | met | `synth` |
-| cells and area, units kept | 242,115 cells, 49,260 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
-| layout: worst setup slack, WC and BC | +36.3 ps, +521.6 ps | 0 ps or more | `pnr` |
-| layout: worst hold slack, WC and BC | +55.5 ps, +9.5 ps | 0 ps or more | `pnr` |
-| layout: rst_n setup slack, WC and BC | +134.3 ps, +521.6 ps | 0 ps or more | `pnr` |
-| layout: rst_n hold slack, WC and BC | +146.8 ps, +55.3 ps | 0 ps or more | `pnr` |
+| worst setup slack in synthesis, flat, slow corner, ideal clock before buffering | -27.7 ps (`sar_uf` commit root to buffer vertex) | 0 ps or more | `synth` |
+| worst setup slack in synthesis, units kept, the same timing | -44.3 ps (`sar_uf` commit root to buffer record) | 0 ps or more | `synth` |
+| failing endpoints in synthesis, flat and units kept | 55, 44, all in `sar_uf` | 0 | `synth` |
+| layout estimate of synthesis, flat and units kept | met by 9 ps and 1 ps | met | `synth` |
+| cells and area, units kept | 241,867 cells, 49,320 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
+| layout: worst setup slack, WC and BC | +110.9 ps, +553.3 ps | 0 ps or more | `pnr` |
+| layout: worst hold slack, WC and BC | +50.5 ps, +5.2 ps | 0 ps or more | `pnr` |
+| layout: rst_n setup slack, WC and BC | +146.6 ps, +553.3 ps | 0 ps or more | `pnr` |
+| layout: rst_n hold slack, WC and BC | +147.5 ps, +67.1 ps | 0 ps or more | `pnr` |
 | layout: ports with a minimum and a maximum delay | 478 of 478 | all | `pnr` |
 | layout: router DRC, antenna violations, unrouted nets | 0, 0, 0 | 0 | `pnr` |
-| layout: die area, utilization | 129,161 um2, 42.2% | none | `pnr` |
-| equivalence proofs passed, synthesized and routed | 9 of 9, 9 of 9 | all | `equiv` |
+| layout: die area, utilization | 129,312 um2, 42.2% | none | `pnr` |
+| equivalence proofs passed, synthesized and routed | 9 of 9, 9 of 9 (`sar_grow` with its second step run again, see above) | all | `equiv` |
 | gate-level test at 0.3%: windows checked against the model | 12 of 12 | all | `gate-test` |
 
 ## Known issues
@@ -162,15 +177,16 @@ weakness found by reasoning.
   of them responses that `sar_uf` and `sar_graph` send to two clients) stay free for the repairs.
   A repair that fed the loads of one of them from a sibling output would fail the proof of the top
   again. None did in this layout or in the trial runs of its placement and repairs.
-- The synthesis of the release netlist meets the ideal clock by 8.3 ps and its layout estimate by
-  1 ps, a thin margin. Synthesis trades the spare time of a unit kept in place for area, so an
-  edit of `sar_uf` moves these paths by tens of picoseconds either way. Subsets and other
-  equivalent forms of the 1.0.1 changes left between 1 and 677 endpoints failing at the ideal
-  clock, in `sar_uf` and also in other units, which they do not touch.
-- Hold slack at the fast corner is +9.5 ps after the layout's hold repair, a thin margin. The
-  hold buffers on the paths from the stream inputs into `u_ingest` also set the worst setup slack
-  at the slow corner. Its path from `s_axis_tdata[105]` to `beat_next_q[26]` holds 29 of them and
-  meets by 36.3 ps, where the previous layout of the same netlist met by 143.0 ps.
+- Synthesis misses the ideal clock before buffering in `sar_uf`, whose RTL is that of release
+  1.0.1: 55 endpoints of the flat netlist (worst -27.7 ps) and 44 of the release netlist
+  (worst -44.3 ps), on the paths from the commit stage's roots into the forwarding buffer that the
+  1.0.1 changes had closed. The layout estimates are met by 9 ps and 1 ps, and the layout meets
+  timing. Synthesis trades the spare time of a unit for area across the design, so the growth
+  change moves these paths. Six synthesis runs of forms of that change left between 1 and 534
+  endpoints failing, in `sar_uf` and also in `sar_ingest`, which it does not touch, the best at
+  -5.7 ps on one endpoint of the release netlist. The forms that removed the growth unit's own
+  failing paths were the two attempts at this target, and the miss stands.
+- Hold slack at the fast corner is +5.2 ps after the layout's hold repair, a thin margin.
 - The root-table data proofs (root, merge, flags) are bounded at depth 16 at 8 vertices and
   2 lanes. The depth that covers every hazard cover plus the unite bound of 18 cycles is 32 for
   the partition tasks and 37 for the lifecycle tasks, and two attempts (abc bmc3, then smtbmc
@@ -183,8 +199,10 @@ weakness found by reasoning.
   reads is tied to zero at the top in both designs of the top's proof, which the unit's own proof
   justifies.
 - The proof of `sar_grow` needs its two-step route through a netlist of its own synthesis and
-  takes 14 to 25 minutes for each netlist. A routed run beside the CI checks used up the search
-  share of its second step with no answer (exit 2), and the same proof passed when run alone.
+  takes 14 to 25 minutes for each netlist. In the release run its second step used up the search
+  share of the default budget on both netlists with no answer (exit 2), and the same jobs passed
+  with the larger budget that the make include now sets. `make equiv` has not been run end to end
+  with that budget.
 - The performance runs (`top-perf`) build with the unit checkers bound and have not been run
   with them. Their figures above come from release 1.0, whose builds held no checker.
 - The routed netlist has not been simulated. The gate-level test runs one seed of 12 windows at
@@ -201,12 +219,18 @@ weakness found by reasoning.
   rest is left to the harness's own table check on the monitored correction.
 - Mutant m09 is waived: the proof of its equivalence leaves the six partitions of the unreset
   timestamp ages open.
-- At 1% noise about three quarters of windows fail on the boundary-edge store, as the
-  specification expects for a store of 1,024 entries. Those windows carry no correction.
-- The growth testbenches tb_grow and tb_core fail on the window *store bound, B00A00E2*, whose
-  store bound is 1,013 entries. `sar_grow` raises fail_edge on it because each of its four lanes
-  can use only a quarter of the boundary-edge store. The decoder's mutant check stops with them,
-  because `unit-grow` must first pass without a mutant.
+- At 1% noise 73.6% of windows fail and carry no correction, 1,469 of the 2,000 on the
+  boundary-edge store. The specification requires 1,465 of these, whose edge-store count exceeds
+  the 1,024 entries.
+- The store bound is an upper bound, so above it an edge-store failure is accepted without being
+  required. It counts the old entry of every kept edge that an expansion finds again until the
+  window ends, although the design frees such entries when it walks the kept edges again. The
+  first window of the second run of edge_store_lanes has a store bound of 1,053 at its peak step,
+  of which 50 are such entries and 1,003 are E + V. The design decodes it, but an edge-store
+  failure there would be accepted.
+- The store-bound rule is applied by the top-level scoreboard, which the gate-level test shares,
+  and by the growth testbench. The model's own record check, which the sequencer's system test
+  uses, still accepts an edge-store failure for any window.
 
 # Sarissa-RFS
 
@@ -492,10 +516,11 @@ weakness found by reasoning.
   are reached by the top test long_count.
 - The gate-level tests run six cases of the top-level list, one seed each, and the hand-worked
   records of the gate-level testbench are final windows only.
-- The whole `.ci/run` has not been timed on a machine of 2 cores. Its CPU time of 11,159 s puts
-  such a run at 93 minutes at the least, which is under the 120 minutes that CI allows but not well
-  under it. A run of commit 8e8f6e8 on two cores of this machine, with other work beside it, had
-  passed 87 of the 92 checks, none failed, when it was stopped at 5,308 s. The mutant runs (about half of the CPU time) and the four Verilator coverage builds are
+- The whole `.ci/run` has not been timed on a machine of 2 cores. The CPU time of its run on commit
+  d95c2cb, 10,088 s, puts such a run at 84 minutes at the least, which is under the 120 minutes
+  that CI allows but not well under it. A run of commit 8e8f6e8 on two cores of this machine, with
+  other work beside it, had passed 87 of the 92 checks, none failed, when it was stopped at
+  5,308 s. The mutant runs (about half of the CPU time) and the four Verilator coverage builds are
   the largest parts.
 - The top-level harnesses of the three blocks repeat their case-runner main and parts of their
   benches, and the gate-level testbenches their APB tasks, which could move into `dv/common`.
