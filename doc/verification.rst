@@ -101,12 +101,13 @@ Results
 ========================== ======================== ========
 measure                    result                   target
 ========================== ======================== ========
-lines                      2,535 of 2,573 (98.5%)   90%
-branches                   1,347 of 1,366 (98.6%)   90%
+lines                      2,579 of 2,617 (98.5%)   90%
+branches                   1,381 of 1,400 (98.6%)   90%
 cover points               31 of 31 hit             all
 ========================== ======================== ========
 
-The run took 16 minutes with two jobs on eight cores that other simulations shared.
+These figures come from the ``.ci/run`` of commit d95c2cb, in which the coverage list ran with two
+jobs beside the other checks on eight cores.
 
 Growth testbench
 ================
