@@ -10,10 +10,10 @@ parameters, are listed in ``dv/tests/cases/top.list``, and the performance runs 
 ``dv/tests/cases/perf.list``.
 
 The testbench is built on the simulator and on Verilator from the same sources and options. The
-performance runs use the same two builds, and the coverage run a third build of the same sources.
-Every build contains the cover module sar_cover, the correction monitor sar_corr_mon and the unit
-checkers below, which ``rtl/sar_ufd_chk.f`` gathers from the file lists of the units. A failed
-assertion of a checker stops the test in its cycle, and the test fails.
+performance runs use the same two builds, and the coverage run uses a third build of the same
+sources. Every build contains the cover module sar_cover, the correction monitor sar_corr_mon and
+the unit checkers below, which ``rtl/sar_ufd_chk.f`` gathers from the file lists of the units. A
+failed assertion of a checker stops the test in its cycle, and the test fails.
 
 ========================= ================================================================
 file list                 checkers
@@ -104,7 +104,7 @@ branches                   1,347 of 1,366 (98.6%)   90%
 cover points               31 of 31 hit             all
 ========================== ======================== ========
 
-The run took 16 minutes with two jobs on eight cores that other simulations shared.
+The run took 16 to 19 minutes with two jobs on eight cores that other simulations shared.
 
 Gate-level simulation
 =====================
