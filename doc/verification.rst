@@ -12,10 +12,10 @@ have store bounds of 1,013 and 1,053, on either side of the 1,024 entries of the
 store.
 
 The testbench is built on the simulator and on Verilator from the same sources and options. The
-performance runs use the same two builds, and the coverage run a third build of the same sources.
-Every build contains the cover module sar_cover, the correction monitor sar_corr_mon and the unit
-checkers below, which ``rtl/sar_ufd_chk.f`` gathers from the file lists of the units. A failed
-assertion of a checker stops the test in its cycle, and the test fails.
+performance runs use the same two builds, and the coverage run uses a third build of the same
+sources. Every build contains the cover module sar_cover, the correction monitor sar_corr_mon and
+the unit checkers below, which ``rtl/sar_ufd_chk.f`` gathers from the file lists of the units. A
+failed assertion of a checker stops the test in its cycle, and the test fails.
 
 ========================= ================================================================
 file list                 checkers
