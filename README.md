@@ -58,7 +58,7 @@ points, the formal proofs, the mutants and the design review.
 
 `make ci` runs every check that CI runs: lint, unit and top-level tests, elaboration, coverage,
 formal proofs and mutants. `make lint test elab` is the shorter loop. `make top-perf` runs the
-2,000-window performance runs (about 16 minutes). The release checks run outside CI:
+2,000-window performance runs (about 19 minutes). The release checks run outside CI:
 `make synth` synthesizes the full design, `make pnr` lays it out at both corners (about 8
 minutes), `make equiv` proves the synthesized and routed netlists equal to the RTL unit by unit
 (about 50 minutes), and `make gate-sim` and `make gate-test` simulate the synthesized netlist.
@@ -87,10 +87,10 @@ and the layout keeps the unit modules and ports, so the routed netlist is proved
 | top-level test against the model, incidence check, backpressure | units kept, synthesized | passes | `gate-test` |
 | gate-level simulation of the routed netlist | routed | not run | none |
 | lint, elaboration, unit and top-level tests with the checkers bound, coverage, formal proofs, mutants | RTL | pass in `.ci/run` on a clean clone of commit d95c2cb | `ci` |
-| 2,000-window runs at 0.1%, 0.3% and 1% | RTL | pass | `top-perf` |
+| 2,000-window runs at 0.1%, 0.3% and 1%, with the checkers bound | RTL | pass | `top-perf` |
 
 Every figure of this section was measured on the RTL of commit 5509f58, which later commits keep
-unchanged. `make equiv` proved every unit and the top of both netlists but `sar_grow`, whose
+unchanged. `top-perf` ran once without and once with the checkers bound, with the same figures. `make equiv` proved every unit and the top of both netlists but `sar_grow`, whose
 second step, from the netlist of its own synthesis to the release netlist, ended without an answer
 on both netlists when its search for a relation between the registers ran out of its share of the
 budget, at 494 s and 455 s, while the machine ran other work. The same two jobs, run again with a
@@ -203,8 +203,10 @@ weakness found by reasoning.
   share of the default budget on both netlists with no answer (exit 2), and the same jobs passed
   with the larger budget that the make include now sets. `make equiv` has not been run end to end
   with that budget.
-- The performance runs (`top-perf`) build with the unit checkers bound and have not been run
-  with them. Their figures above come from release 1.0, whose builds held no checker.
+- The vertex-port check of the graph checker (a_vtx_stable) holds no case in the top-level tests,
+  because in the cases tried the vertex port took every request in its first cycle. It fired when
+  a stall and a changed request were planted in a copy of the design.
+- The sequencer's system test builds two decoders without the decoder's checkers.
 - The routed netlist has not been simulated. The gate-level test runs one seed of 12 windows at
   0.3% in two states, with no failed window, no reset in mid-stream and no register write.
 - A window with more than 512 defects always overflows the boundary-edge store during seeding
