@@ -72,6 +72,7 @@ module sar_uf
   vertex_t slot_vertex[Slots];
   logic [Slots-1:0] slot_done;
   held_t slot_held[Slots];
+  logic [BUFFER_DEPTH-1:0] slot_hit[Slots];
   uf_rec_t slot_self[Slots];
   logic [Slots-1:0] slot_grant;
   logic [Slots-1:0] slot_result_valid;
@@ -80,6 +81,8 @@ module sar_uf
   held_t root_b[ContextCount];
   uf_rec_t self_a[ContextCount];
   uf_rec_t self_b[ContextCount];
+  logic [BUFFER_DEPTH-1:0] hit_a[ContextCount];
+  logic [BUFFER_DEPTH-1:0] hit_b[ContextCount];
 
   // forwarding buffer
   logic [BUFFER_DEPTH-1:0] buffer_valid;
@@ -88,6 +91,7 @@ module sar_uf
   uf_rec_t buffer_rec[BUFFER_DEPTH];
   logic [BUFFER_DEPTH-1:0] buffer_root;
   logic [BUFFER_DEPTH-1:0] buffer_updated;
+  logic [BUFFER_DEPTH-1:0] buffer_written;
   logic [BANKS-1:0] writeback_request;
   logic [IndexWidth-1:0] writeback_index[BANKS];
   vertex_t writeback_vertex[BANKS];
@@ -115,8 +119,12 @@ module sar_uf
   logic write_pair;
   held_t write_a;
   held_t write_b;
-  logic [BUFFER_DEPTH-1:0] write_a_hit;
-  logic [BUFFER_DEPTH-1:0] write_b_hit;
+  logic [BUFFER_DEPTH-1:0] write_a_held;
+  logic write_a_winner;
+  logic write_a_loser;
+  logic [BUFFER_DEPTH-1:0] write_b_held;
+  logic write_b_winner;
+  logic write_b_loser;
   logic write_b_wins;
   uf_update_t update;
   logic commit_valid;
@@ -215,6 +223,8 @@ module sar_uf
     assign root_b[c] = slot_held[2*c+1];
     assign self_a[c] = slot_self[2*c];
     assign self_b[c] = slot_self[2*c+1];
+    assign hit_a[c] = slot_hit[2*c];
+    assign hit_b[c] = slot_hit[2*c+1];
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
@@ -228,8 +238,10 @@ module sar_uf
       end
     end
 
+    // A free context follows its lane's request, so that the late allocation only moves the
+    // state. Nothing reads the fields of a free context.
     always_ff @(posedge clk) begin
-      if (allocate[c]) begin
+      if (context_free[c]) begin
         op_q[c] <= lane_op[Lane];
         a_q[c] <= lane_a[Lane];
         b_q[c] <= lane_b[Lane];
@@ -255,6 +267,8 @@ module sar_uf
           .buffer_vertex(buffer_vertex),
           .buffer_rec(buffer_rec),
           .buffer_root(buffer_root),
+          .buffer_updated(buffer_updated),
+          .buffer_written(buffer_written),
           .update(update),
           .grant(slot_grant[2*c+h]),
           .result_valid(slot_result_valid[2*c+h]),
@@ -263,6 +277,7 @@ module sar_uf
           .vertex(slot_vertex[2*c+h]),
           .done(slot_done[2*c+h]),
           .held(slot_held[2*c+h]),
+          .held_hit(slot_hit[2*c+h]),
           .self_rec(slot_self[2*c+h]),
           .busy(slot_busy[2*c+h])
       );
@@ -302,8 +317,12 @@ module sar_uf
       .write_pair(write_pair),
       .write_a(write_a),
       .write_b(write_b),
-      .write_a_hit(write_a_hit),
-      .write_b_hit(write_b_hit),
+      .write_a_held(write_a_held),
+      .write_a_winner(write_a_winner),
+      .write_a_loser(write_a_loser),
+      .write_b_held(write_b_held),
+      .write_b_winner(write_b_winner),
+      .write_b_loser(write_b_loser),
       .write_b_wins(write_b_wins),
       .writeback_issue(writeback_issue),
       .writeback_done(writeback_done),
@@ -314,6 +333,7 @@ module sar_uf
       .entry_rec(buffer_rec),
       .entry_root(buffer_root),
       .entry_updated(buffer_updated),
+      .entry_written(buffer_written),
       .writeback_request(writeback_request),
       .writeback_index(writeback_index),
       .writeback_vertex(writeback_vertex),
@@ -381,18 +401,22 @@ module sar_uf
       .context_root_b(root_b),
       .context_self_a(self_a),
       .context_self_b(self_b),
-      .buffer_valid(buffer_valid),
+      .context_hit_a(hit_a),
+      .context_hit_b(hit_b),
       .buffer_free(buffer_entry_free),
-      .buffer_vertex(buffer_vertex),
-      .buffer_updated(buffer_updated),
+      .buffer_written(buffer_written),
       .free_count(buffer_free),
       .select(commit_select),
       .write_valid(write_valid),
       .write_pair(write_pair),
       .write_a(write_a),
       .write_b(write_b),
-      .write_a_hit(write_a_hit),
-      .write_b_hit(write_b_hit),
+      .write_a_held(write_a_held),
+      .write_a_winner(write_a_winner),
+      .write_a_loser(write_a_loser),
+      .write_b_held(write_b_held),
+      .write_b_winner(write_b_winner),
+      .write_b_loser(write_b_loser),
       .write_b_wins(write_b_wins),
       .update(update),
       .result_valid(commit_valid),

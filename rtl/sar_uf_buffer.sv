@@ -17,8 +17,12 @@ module sar_uf_buffer
     input logic write_pair,
     input held_t write_a,
     input held_t write_b,
-    input logic [DEPTH-1:0] write_a_hit,
-    input logic [DEPTH-1:0] write_b_hit,
+    input logic [DEPTH-1:0] write_a_held,
+    input logic write_a_winner,
+    input logic write_a_loser,
+    input logic [DEPTH-1:0] write_b_held,
+    input logic write_b_winner,
+    input logic write_b_loser,
     input logic write_b_wins,
 
     input logic [BANKS-1:0] writeback_issue,
@@ -31,6 +35,7 @@ module sar_uf_buffer
     output uf_rec_t entry_rec[DEPTH],
     output logic [DEPTH-1:0] entry_root,
     output logic [DEPTH-1:0] entry_updated,
+    output logic [DEPTH-1:0] entry_written,
 
     output logic [BANKS-1:0] writeback_request,
     output logic [IndexWidth-1:0] writeback_index[BANKS],
@@ -62,6 +67,10 @@ module sar_uf_buffer
   logic [DEPTH-1:0] next_q;
   logic [DEPTH-1:0] next_d;
   logic [DEPTH-1:0] updated_q;
+  logic [DEPTH-1:0] written_q;
+  logic [DEPTH-1:0] loser_entry;
+  logic [DEPTH-1:0] hit_a;
+  logic [DEPTH-1:0] hit_b;
 
   // A clean entry is kept so that reads can be served from it, and is given up when a new
   // record needs room. An entry with a write in flight is never given up.
@@ -111,6 +120,15 @@ module sar_uf_buffer
     after_second = second_span << 1;
   end
 
+  // The entry of a record is the one its root held, or the entry of the previous commit's winner
+  // or loser. Entries written in the previous cycle are dirty and never free, so the first free
+  // entry is compared with the held masks alone.
+  assign loser_entry = written_q & ~updated_q;
+  assign hit_a = write_a_held | (updated_q & {DEPTH{write_a_winner}}) |
+      (loser_entry & {DEPTH{write_a_loser}});
+  assign hit_b = write_b_held | (updated_q & {DEPTH{write_b_winner}}) |
+      (loser_entry & {DEPTH{write_b_loser}});
+
   always_comb begin
     logic a_new;
     logic b_new;
@@ -118,17 +136,17 @@ module sar_uf_buffer
     logic first_is_b;
 
     // an entry that holds either record is never taken for the other one
-    a_new = !(|write_a_hit);
-    b_new = !(|write_b_hit);
-    first_is_a = |(first & write_a_hit);
-    first_is_b = write_pair && |(first & write_b_hit);
+    a_new = !(|write_a_held) && !write_a_winner && !write_a_loser;
+    b_new = !(|write_b_held) && !write_b_winner && !write_b_loser;
+    first_is_a = |(first & write_a_held);
+    first_is_b = write_pair && |(first & write_b_held);
 
     place_a = '0;
     place_b = '0;
     next_d = next_q;
     if (write_valid) begin
       if (!a_new) begin
-        place_a = write_a_hit;
+        place_a = hit_a;
       end else if (first_is_b) begin
         place_a = second;
         next_d  = after_second;
@@ -138,7 +156,7 @@ module sar_uf_buffer
       end
       if (write_pair) begin
         if (!b_new) begin
-          place_b = write_b_hit;
+          place_b = hit_b;
         end else if (a_new || first_is_a) begin
           place_b = second;
           next_d  = after_second;
@@ -189,9 +207,11 @@ module sar_uf_buffer
       pending_q <= '0;
       next_q    <= '1;
       updated_q <= '0;
+      written_q <= '0;
     end else begin
       next_q <= next_d;
       updated_q <= write_b_wins ? place_b : place_a;
+      written_q <= place_a | place_b;
       for (int i = 0; i < DEPTH; i++) begin
         if (place_a[i] || place_b[i]) begin
           valid_q[i] <= 1'b1;
@@ -225,8 +245,10 @@ module sar_uf_buffer
   assign entry_vertex = vertex_q;
   assign entry_rec    = rec_q;
 
-  // the entry written with the record that the commit broadcasts this cycle
+  // the entry written with the record that the commit broadcasts this cycle, and every entry
+  // written with it, the loser's included
   assign entry_updated = updated_q;
+  assign entry_written = written_q;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin

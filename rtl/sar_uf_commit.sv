@@ -25,12 +25,12 @@ module sar_uf_commit
     input held_t context_root_b[CONTEXTS],
     input uf_rec_t context_self_a[CONTEXTS],
     input uf_rec_t context_self_b[CONTEXTS],
+    input logic [BUFFER_DEPTH-1:0] context_hit_a[CONTEXTS],
+    input logic [BUFFER_DEPTH-1:0] context_hit_b[CONTEXTS],
 
-    input logic [BUFFER_DEPTH-1:0] buffer_valid,
     input logic [BUFFER_DEPTH-1:0] buffer_free,
-    input vertex_t buffer_vertex[BUFFER_DEPTH],
-    input logic [BUFFER_DEPTH-1:0] buffer_updated,
-    input logic [CountWidth-1:0] free_count,
+    input logic [BUFFER_DEPTH-1:0] buffer_written,
+    input logic [  CountWidth-1:0] free_count,
 
     output logic [CONTEXTS-1:0] select,
 
@@ -38,8 +38,12 @@ module sar_uf_commit
     output logic write_pair,
     output held_t write_a,
     output held_t write_b,
-    output logic [BUFFER_DEPTH-1:0] write_a_hit,
-    output logic [BUFFER_DEPTH-1:0] write_b_hit,
+    output logic [BUFFER_DEPTH-1:0] write_a_held,
+    output logic write_a_winner,
+    output logic write_a_loser,
+    output logic [BUFFER_DEPTH-1:0] write_b_held,
+    output logic write_b_winner,
+    output logic write_b_loser,
     output logic write_b_wins,
     output uf_update_t update,
 
@@ -61,8 +65,6 @@ module sar_uf_commit
 
   typedef struct packed {
     uf_op_e op;
-    vertex_t a;
-    vertex_t b;
     logic boundary;
     tag_t tag;
     logic peel_side;
@@ -70,8 +72,6 @@ module sar_uf_commit
     logic [LaneWidth-1:0] lane;
     held_t root_a;
     held_t root_b;
-    uf_rec_t self_a;
-    uf_rec_t self_b;
   } operands_t;
 
   logic [CONTEXTS-1:0] batch_q;
@@ -83,9 +83,8 @@ module sar_uf_commit
   logic [CountWidth-1:0] takes;
 
   logic valid_q;
+  logic [CONTEXTS-1:0] chosen_q;
   uf_op_e op_q;
-  vertex_t a_q;
-  vertex_t b_q;
   logic boundary_q;
   tag_t tag_q;
   logic peel_side_q;
@@ -93,8 +92,12 @@ module sar_uf_commit
   logic [LaneWidth-1:0] lane_q;
   held_t root_a_q;
   held_t root_b_q;
-  uf_rec_t self_a_q;
-  uf_rec_t self_b_q;
+  vertex_t chosen_a;
+  vertex_t chosen_b;
+  uf_rec_t chosen_self_a;
+  uf_rec_t chosen_self_b;
+  logic [BUFFER_DEPTH-1:0] chosen_hit_a;
+  logic [BUFFER_DEPTH-1:0] chosen_hit_b;
 
   held_t root_a;
   held_t root_b;
@@ -109,37 +112,39 @@ module sar_uf_commit
   uf_update_t insert_d;
   uf_update_t update_q;
 
-  logic [BUFFER_DEPTH-1:0] hit_a;
-  logic [BUFFER_DEPTH-1:0] hit_b;
+  logic [BUFFER_DEPTH-1:0] held_a;
+  logic [BUFFER_DEPTH-1:0] held_b;
+  logic a_at_vertex;
+  logic a_at_loser;
+  logic b_at_vertex;
+  logic b_at_loser;
   logic follow_a;
   logic follow_b;
-  logic [BUFFER_DEPTH-1:0] match_a;
-  logic [BUFFER_DEPTH-1:0] match_b;
   logic a_is_update;
   logic b_is_update;
   logic a_wins_held;
   logic a_wins_over_update;
   logic update_wins_over_b;
 
-  // buffer entries of the held roots
-  always_comb begin
-    for (int i = 0; i < BUFFER_DEPTH; i++) begin
-      hit_a[i] = buffer_valid[i] && buffer_vertex[i] == root_a_q.vertex;
-      hit_b[i] = buffer_valid[i] && buffer_vertex[i] == root_b_q.vertex;
-    end
-  end
+  // Buffer entries of the held roots. The slots bring a mask of each root's entry from the cycle
+  // before, and the entries that the previous commit has written since then hold its winner and
+  // its loser, so each root's entry is one of the held mask, the winner's entry or the loser's
+  // entry. The three are passed apart, so that the placement waits only for the two compares with
+  // the broadcast.
+  assign a_at_vertex = update_q.valid && root_a_q.vertex == update_q.vertex;
+  assign a_at_loser = update_q.valid && update_q.linked && root_a_q.vertex == update_q.loser;
+  assign b_at_vertex = update_q.valid && root_b_q.vertex == update_q.vertex;
+  assign b_at_loser = update_q.valid && update_q.linked && root_b_q.vertex == update_q.loser;
+  assign held_a = chosen_hit_a & ~buffer_written;
+  assign held_b = chosen_hit_b & ~buffer_written;
 
   // Entries the commit in flight takes from the free ones this cycle: a record that has no
   // entry yet, or whose entry is clean. A root that the previous commit has just written has
   // a dirty entry.
-  function automatic logic takes_entry(
-      vertex_t vertex, logic previous_valid, vertex_t previous_vertex, logic previous_linked,
-      vertex_t previous_loser, logic [BUFFER_DEPTH-1:0] hit, logic [BUFFER_DEPTH-1:0] free);
-    if (previous_valid &&
-        (vertex == previous_vertex || (previous_linked && vertex == previous_loser))) begin
-      return 1'b0;
-    end
-    return !(|(hit & ~free));
+  function automatic logic takes_entry(logic at_vertex, logic at_loser,
+                                       logic [BUFFER_DEPTH-1:0] held,
+                                       logic [BUFFER_DEPTH-1:0] free);
+    return !at_vertex && !at_loser && !(|(held & ~free));
   endfunction
 
   // union by size, then the lower vertex
@@ -148,35 +153,12 @@ module sar_uf_commit
     return size > other_size || (size == other_size && vertex < other_vertex);
   endfunction
 
-  // a held root that this cycle's snoop moves to the winner of the previous union
-  function automatic logic follows(vertex_t vertex, logic previous_valid, vertex_t previous_vertex,
-                                   logic previous_linked, vertex_t previous_loser);
-    return previous_valid && previous_linked && vertex != previous_vertex &&
-        vertex == previous_loser;
-  endfunction
-
   always_comb begin
     takes = '0;
     if (valid_q) begin
-      takes = CountWidth'(takes_entry(
-        root_a_q.vertex,
-        update_q.valid,
-        update_q.vertex,
-        update_q.linked,
-        update_q.loser,
-        hit_a,
-        buffer_free
-      ));
+      takes = CountWidth'(takes_entry(a_at_vertex, a_at_loser, held_a, buffer_free));
       if (op_q == UF_UNITE && !boundary_q) begin
-        takes = takes + CountWidth'(takes_entry(
-          root_b_q.vertex,
-          update_q.valid,
-          update_q.vertex,
-          update_q.linked,
-          update_q.loser,
-          hit_b,
-          buffer_free
-        ));
+        takes = takes + CountWidth'(takes_entry(b_at_vertex, b_at_loser, held_b, buffer_free));
       end
     end
   end
@@ -218,7 +200,10 @@ module sar_uf_commit
   end
 
   // The operands of the candidate are loaded whether or not it is picked. They are read only
-  // while valid_q is set, so the late room check gates the valid bit alone.
+  // while valid_q is set, so the late room check gates the valid bit alone. Only the roots and
+  // the fields that steer the union are copied. The rest stays in the picked context, which
+  // keeps it for the cycle after the pick, and is read there through the registered choice, to
+  // keep the load of the candidate select small.
   always_comb begin
     operands = '0;
     for (int c = 0; c < CONTEXTS; c++) begin
@@ -227,17 +212,13 @@ module sar_uf_commit
       ) {candidate[c]}} & operands_t
 '{
           op: context_op[c],
-          a: context_a[c],
-          b: context_b[c],
           boundary: context_boundary[c],
           tag: context_tag[c],
           peel_side: context_peel_side[c],
           peel: context_peel[c],
           lane: LaneWidth'(c / PerLane),
           root_a: context_root_a[c],
-          root_b: context_root_b[c],
-          self_a: context_self_a[c],
-          self_b: context_self_b[c]
+          root_b: context_root_b[c]
       }
       );
     end
@@ -245,9 +226,8 @@ module sar_uf_commit
 
   always_ff @(posedge clk) begin
     if (|candidate) begin
+      chosen_q <= candidate;
       op_q <= operands.op;
-      a_q <= operands.a;
-      b_q <= operands.b;
       boundary_q <= operands.boundary;
       tag_q <= operands.tag;
       peel_side_q <= operands.peel_side;
@@ -255,8 +235,25 @@ module sar_uf_commit
       lane_q <= operands.lane;
       root_a_q <= operands.root_a;
       root_b_q <= operands.root_b;
-      self_a_q <= operands.self_a;
-      self_b_q <= operands.self_b;
+    end
+  end
+
+  always_comb begin
+    chosen_a = '0;
+    chosen_b = '0;
+    chosen_self_a = '0;
+    chosen_self_b = '0;
+    chosen_hit_a = '0;
+    chosen_hit_b = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (chosen_q[c]) begin
+        chosen_a = chosen_a | context_a[c];
+        chosen_b = chosen_b | context_b[c];
+        chosen_self_a = chosen_self_a | context_self_a[c];
+        chosen_self_b = chosen_self_b | context_self_b[c];
+        chosen_hit_a = chosen_hit_a | context_hit_a[c];
+        chosen_hit_b = chosen_hit_b | context_hit_b[c];
+      end
     end
   end
 
@@ -265,19 +262,13 @@ module sar_uf_commit
   assign root_b = snoop(root_b_q, update_q, 1'b1);
 
   // A snooped root is either the held root or the previous winner as committed. The union
-  // choice and the buffer entries of both roots are compared for each case on registers and
-  // then picked, to keep the compares off the path into the buffer placement.
-  assign follow_a = op_q != UF_PEEL && follows(
-      root_a_q.vertex, update_q.valid, update_q.vertex, update_q.linked, update_q.loser
-  );
-  assign follow_b = follows(
-      root_b_q.vertex, update_q.valid, update_q.vertex, update_q.linked, update_q.loser
-  );
-  assign match_a = follow_a ? buffer_updated : hit_a;
-  assign match_b = follow_b ? buffer_updated : hit_b;
+  // choice is compared for each case on registers and then picked, to keep the compares off the
+  // path into the buffer placement.
+  assign follow_a = op_q != UF_PEEL && a_at_loser && !a_at_vertex;
+  assign follow_b = b_at_loser && !b_at_vertex;
 
-  assign a_is_update = update_q.valid && (root_a_q.vertex == update_q.vertex || follow_a);
-  assign b_is_update = update_q.valid && (root_b_q.vertex == update_q.vertex || follow_b);
+  assign a_is_update = a_at_vertex || follow_a;
+  assign b_is_update = b_at_vertex || follow_b;
   assign a_wins_held = wins(root_a_q.rec.size, root_a_q.vertex, root_b_q.rec.size, root_b_q.vertex);
   assign a_wins_over_update = wins(
       root_a_q.rec.size, root_a_q.vertex, update_q.rec.size, update_q.vertex
@@ -303,10 +294,11 @@ module sar_uf_commit
 
   assign winner = a_wins ? root_a : root_b;
   assign loser = a_wins ? root_b : root_a;
-  // The size of root b is taken from the registers on either side of its snoop and the sum is
-  // picked after it, so the adder does not wait for the vertex compares.
-  assign merged_size = b_is_update ? root_a.rec.size + update_q.rec.size :
-      root_a.rec.size + root_b_q.rec.size;
+  // The sizes of both roots are taken from the registers on either side of their snoops and the
+  // sum is picked after them, so the adders do not wait for the vertex compares. A union reads
+  // the size only when its roots differ, so at most one of them is the previous winner.
+  assign merged_size = a_is_update ? update_q.rec.size + root_b_q.rec.size :
+      b_is_update ? root_a_q.rec.size + update_q.rec.size : root_a_q.rec.size + root_b_q.rec.size;
 
   always_comb begin
     merged = winner.rec;
@@ -367,9 +359,13 @@ module sar_uf_commit
     end
   end
 
-  assign write_a_hit  = match_a;
-  assign write_b_hit  = match_b;
-  assign write_b_wins = insert_d.linked && !a_wins;
+  assign write_a_held   = held_a;
+  assign write_a_winner = a_is_update;
+  assign write_a_loser  = a_at_loser && !follow_a;
+  assign write_b_held   = held_b;
+  assign write_b_winner = b_is_update;
+  assign write_b_loser  = b_at_loser && !follow_b;
+  assign write_b_wins   = insert_d.linked && !a_wins;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -386,18 +382,18 @@ module sar_uf_commit
     result = '0;
     result.root_a = root_a.vertex;
     result.root_rec_a = root_a.rec;
-    result.self_a = (op_q == UF_PEEL) ? root_a.rec : self_a_q;
+    result.self_a = (op_q == UF_PEEL) ? root_a.rec : chosen_self_a;
     result.new_root = insert_d.vertex;
     result.new_rec = insert_d.rec;
     if (op_q == UF_UNITE) begin
-      result.newly_a = a_q == root_a.vertex && !root_a.rec.clustered;
+      result.newly_a = chosen_a == root_a.vertex && !root_a.rec.clustered;
       if (boundary_q) begin
         result.root_b = vertex_t'(BOUNDARY);
       end else begin
         result.root_b = root_b.vertex;
         result.root_rec_b = root_b.rec;
         result.same = same;
-        result.newly_b = b_q == root_b.vertex && !root_b.rec.clustered;
+        result.newly_b = chosen_b == root_b.vertex && !root_b.rec.clustered;
       end
     end
     if (op_q == UF_CLAIM) begin
@@ -409,9 +405,9 @@ module sar_uf_commit
   assign result_lane = lane_q;
   assign result_peel_side = peel_side_q;
   assign result_tag = tag_q;
-  assign result_a = a_q;
-  assign result_b = b_q;
-  assign result_self_b = self_b_q;
+  assign result_a = chosen_a;
+  assign result_b = chosen_b;
+  assign result_self_b = chosen_self_b;
   assign result_has_b = op_q == UF_UNITE && !boundary_q;
   assign result_finds_a = op_q == UF_UNITE || op_q == UF_CLAIM;
 

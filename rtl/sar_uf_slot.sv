@@ -17,6 +17,8 @@ module sar_uf_slot
     input vertex_t buffer_vertex[BUFFER_DEPTH],
     input uf_rec_t buffer_rec[BUFFER_DEPTH],
     input logic [BUFFER_DEPTH-1:0] buffer_root,
+    input logic [BUFFER_DEPTH-1:0] buffer_updated,
+    input logic [BUFFER_DEPTH-1:0] buffer_written,
     input uf_update_t update,
 
     input logic grant,
@@ -27,6 +29,7 @@ module sar_uf_slot
     output vertex_t vertex,
     output logic done,
     output held_t held,
+    output logic [BUFFER_DEPTH-1:0] held_hit,
     output uf_rec_t self_rec,
     output logic busy
 );
@@ -49,6 +52,11 @@ module sar_uf_slot
   uf_rec_t record;
   logic record_root;
   held_t current;
+  logic [BUFFER_DEPTH-1:0] hit_q;
+  logic [BUFFER_DEPTH-1:0] hit_d;
+  logic at_winner;
+  logic at_loser;
+  logic moved;
 
   // forwarding lookup
   always_comb begin
@@ -62,6 +70,16 @@ module sar_uf_slot
   end
 
   assign current = snoop('{vertex: vertex_q, rec: rec_q}, update, !own_q);
+
+  // The entries of the held root are kept as a mask from the lookup compare of the cycle before.
+  // Since then only the entries of the union broadcast now have changed, and these hold its winner
+  // and its loser, so the snoop's compares mend the mask without a compare with the whole buffer.
+  // The buffer holds a vertex at most once. held_hit leaves from the register.
+  assign at_winner = update.valid && vertex_q == update.vertex;
+  assign at_loser = update.valid && update.linked && vertex_q == update.loser;
+  assign moved = !own_q && at_loser && !at_winner;
+  assign hit_d = (hit_q & ~buffer_written) | (buffer_updated & {BUFFER_DEPTH{at_winner || moved}}) |
+      (buffer_written & ~buffer_updated & {BUFFER_DEPTH{at_loser && !moved}});
 
   // One hop. A buffer hit takes the root test from the entry's root bit, so the parent compare
   // is only on the bank result.
@@ -139,7 +157,7 @@ module sar_uf_slot
     end else begin
       state_q <= state_d;
       first_q <= first_d;
-      if (start) begin
+      if (state_q == SLOT_IDLE) begin
         own_q <= start_own;
       end
     end
@@ -147,6 +165,7 @@ module sar_uf_slot
 
   // data, qualified by the state
   always_ff @(posedge clk) begin
+    hit_q <= (state_q == SLOT_DONE) ? hit_d : lookup_hit;
     vertex_q <= vertex_d;
     rec_q <= rec_d;
     self_q <= self_d;
@@ -156,6 +175,7 @@ module sar_uf_slot
   assign vertex = vertex_q;
   assign done = state_q == SLOT_DONE;
   assign held = current;
+  assign held_hit = hit_q;
   assign self_rec = self_q;
   assign busy = state_q != SLOT_IDLE;
 endmodule

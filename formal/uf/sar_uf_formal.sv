@@ -138,8 +138,8 @@ module sar_uf_formal
       .buffer_vertex(u_dut.buffer_vertex),
       .write_valid(u_dut.write_valid),
       .write_pair(u_dut.write_pair),
-      .write_a_hit(u_dut.write_a_hit),
-      .write_b_hit(u_dut.write_b_hit),
+      .write_a_hit(u_dut.u_buffer.hit_a),
+      .write_b_hit(u_dut.u_buffer.hit_b),
       .tag_open(tag_open),
       .response_stray(response_stray),
       .unite_late(unite_late)

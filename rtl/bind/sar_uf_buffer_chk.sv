@@ -10,6 +10,10 @@ module sar_uf_buffer_chk
     input logic write_valid,
     input logic write_pair,
     input vertex_t winner_vertex,
+    input vertex_t write_a_vertex,
+    input vertex_t write_b_vertex,
+    input logic [DEPTH-1:0] write_a_hit,
+    input logic [DEPTH-1:0] write_b_hit,
     input logic [DEPTH-1:0] valid,
     input logic [DEPTH-1:0] dirty,
     input logic [DEPTH-1:0] pending,
@@ -22,6 +26,8 @@ module sar_uf_buffer_chk
 );
 
   logic duplicate;
+  logic [DEPTH-1:0] holds_a;
+  logic [DEPTH-1:0] holds_b;
   logic flush_q;
   vertex_t updated_vertex;
 
@@ -49,6 +55,23 @@ module sar_uf_buffer_chk
       end
     end
   end
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      holds_a[i] = valid[i] && vertex[i] == write_a_vertex;
+      holds_b[i] = valid[i] && vertex[i] == write_b_vertex;
+    end
+  end
+
+  // the commit names every entry that holds a record it writes, from its masks of earlier cycles
+  a_hit_a_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) write_valid |-> write_a_hit == holds_a)
+  else $error("the commit's entry mask of root a differs from the entries holding it");
+
+  a_hit_b_exact :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      write_valid && write_pair |-> write_b_hit == holds_b)
+  else $error("the commit's entry mask of root b differs from the entries holding it");
 
   a_one_entry_a_vertex :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
