@@ -137,6 +137,20 @@ $(call checked,synth report $(1),$(SYNTH_ROOT)/$(1)/summary.txt,\
 	@cat $(SYNTH_ROOT)/$(1)/summary.txt
 endef
 
+# $(call synth_paths,NAME,TOP,SDC,PATTERNS): the worst endpoint of each pin pattern in the flat
+# and the units-kept netlist of a build, timed as the synthesis reports time them
+define synth_paths
+$(call checked,synth paths $(1),$(SYNTH_ROOT)/$(1)/paths_by_group.rpt,\
+  for netlist in $(SYNTH_ROOT)/$(1)/$(2).v $(SYNTH_ROOT)/$(1)/units/$(2).v; do \
+    echo "netlist $$netlist"; \
+    $(SYNTH_ENV) timeout $(SYNTH_TIMEOUT) $(GATESYN) tools/paths.tcl $$netlist $(3) $(2) $(4) \
+      || exit 1; \
+  done)
+	@test "$$(grep -c '^Endpoint' $(SYNTH_ROOT)/$(1)/paths_by_group.rpt)" -eq \
+	  $$(( 2 * $(words $(4)) )) || { echo "[FAIL] synth paths $(1): an endpoint is missing"; exit 1; }
+	@grep -E '^(netlist|pattern|Endpoint)' $(SYNTH_ROOT)/$(1)/paths_by_group.rpt
+endef
+
 include tools/layout.mk
 
 # every tool the checks call must be on PATH
