@@ -86,6 +86,13 @@ synth: $(addprefix synth-,$(BUILDS))
 synth-%:
 	$(call synth_build,$*,$(call build_list,$*)_syn.f,$(call build_top,$*),$($*.params),$(call build_sdc,$*),$($*.units))
 
+# the worst endpoint of each group of the root table's registers in both netlists of make synth
+UF_PATH_GROUPS := '*u_uf*u_buffer.rec_q*/D' '*u_uf*u_buffer.vertex_q*/D' '*u_uf*u_buffer.*_q*/D' \
+  '*u_uf*u_commit.*/D' '*u_uf*rsp_q*/D' '*u_uf*u_slot.*/D' '*u_uf*u_bank.*/D' '*u_uf*/D'
+.PHONY: synth-paths
+synth-paths:
+	$(call synth_paths,sar_ufd,sar_ufd,$(call build_sdc,sar_ufd),$(UF_PATH_GROUPS))
+
 # layout of the top for a release, outside CI, from the netlist that keeps the units
 pnr: synth-sar_ufd
 	$(call pnr_build,sar_ufd,sar_ufd,syn/config.mk,$(call build_sdc,sar_ufd),$(SYNTH_ROOT)/sar_ufd/units/sar_ufd.v,$(sar_ufd.units))
