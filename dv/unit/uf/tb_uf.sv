@@ -10,6 +10,10 @@ module tb_uf;
   localparam int unsigned UniteBound = 256;
   localparam int unsigned IdleAfterAbort = 16;
   localparam int unsigned ReportedErrors = 20;
+  localparam int unsigned QuietAfterClear = 8;
+  localparam int unsigned EndSeed = 1;
+  localparam int unsigned EndGrow = 2;
+  localparam int unsigned EndPeel = 3;
 
   typedef struct {
     uf_op_e op;
@@ -97,7 +101,64 @@ module tb_uf;
   // claims
   int unsigned claims_free;
   bit trace;
+  int unsigned hot_windows;
   int unsigned open_before;
+
+  // hazard counts
+  typedef enum int unsigned {
+    HAZARD_SHARED_NEXT,
+    HAZARD_SHARED_SECOND,
+    HAZARD_WINNER_COMMIT,
+    HAZARD_LOSER_COMMIT,
+    HAZARD_WINNER_LINKED,
+    HAZARD_WINNER_FIND,
+    HAZARD_LOSER_FIND,
+    HAZARD_CLAIM_AFTER_UNION,
+    HAZARD_PEEL_LOSER,
+    HAZARD_PEEL_LOSER_BUFFERED,
+    HAZARD_PEEL_REWRITE,
+    HAZARD_CLAIM_REWRITE,
+    HAZARD_BUFFER_URGENT,
+    HAZARD_BUFFER_DIRTY,
+    HAZARD_ENTRY_REUSED,
+    HAZARD_ROOT_RETURNED,
+    HAZARD_ABORT_OPEN,
+    HAZARD_ABORT_COMMIT,
+    HAZARD_ABORT_DIRTY,
+    HAZARD_CLEAR_DIRTY,
+    HAZARD_KINDS
+  } hazard_e;
+
+  typedef struct {
+    bit valid;
+    longint unsigned cycle;
+    int unsigned lane;
+    uf_op_e op;
+    bit linked;
+    vertex_t winner;
+    vertex_t loser;
+    vertex_t written;
+  } commit_note_t;
+
+  localparam int unsigned ReturnWindow = 32;
+  localparam int unsigned UrgentFree = 6;
+
+  int unsigned hazards[HAZARD_KINDS];
+  int unsigned hazards_mark[HAZARD_KINDS];
+  longint unsigned cycle_mark;
+  commit_note_t last_commit;
+  commit_note_t last_union;
+  longint unsigned linked_loser[int unsigned];
+  vertex_t loser_order[$];
+  longint unsigned left_buffer[int unsigned];
+  bit open_buffered[Lanes][TagCount];
+  longint unsigned peel_loser_gap_min;
+  longint unsigned claim_union_gap_min;
+  longint unsigned clear_cycle;
+  int unsigned dirty_peak;
+  logic [BufferDepth-1:0] held_valid;
+  logic [BufferDepth-1:0] held_seen;
+  vertex_t held_vertex[BufferDepth];
 
   // design state seen by the bench
   logic [Banks-1:0] bank_write;
@@ -115,6 +176,16 @@ module tb_uf;
     assign bank_queued[k] = u_dut.g_bank[k].u_bank.queue_count_q != '0;
     assign bank_vertex[k] = u_dut.g_bank[k].u_bank.mem_vertex_q;
   end
+
+  logic [BufferDepth-1:0] buffer_valid;
+  logic [BufferDepth-1:0] buffer_dirty;
+  logic [BufferDepth-1:0] buffer_pending;
+  vertex_t buffer_vertex[BufferDepth];
+
+  assign buffer_valid   = u_dut.u_buffer.valid_q;
+  assign buffer_dirty   = u_dut.u_buffer.dirty_q;
+  assign buffer_pending = u_dut.u_buffer.pending_q;
+  assign buffer_vertex  = u_dut.u_buffer.vertex_q;
 
   for (genvar c = 0; c < ContextCount; c++) begin : g_context_probe
     assign slot_a_done[c]   = u_dut.g_context[c].g_slot[0].u_slot.state_q == sar_uf_pkg::SLOT_DONE;
@@ -316,12 +387,203 @@ module tb_uf;
     endcase
   endfunction
 
+  // hazard bookkeeping
+  function automatic void count(hazard_e kind);
+    hazards[kind]++;
+  endfunction
+
+  function automatic string hazard_name(hazard_e kind);
+    unique case (kind)
+      HAZARD_SHARED_NEXT:         return "unites of two lanes on one root, next cycle";
+      HAZARD_SHARED_SECOND:       return "unites of two lanes on one root, second cycle";
+      HAZARD_WINNER_COMMIT:       return "commit on the winner of the union just before";
+      HAZARD_LOSER_COMMIT:        return "commit through the loser of the union just before";
+      HAZARD_WINNER_LINKED:       return "union linking the winner of the union just before";
+      HAZARD_WINNER_FIND:         return "find on the winner of a union 1-2 cycles before";
+      HAZARD_LOSER_FIND:          return "find through the loser of a union 1-2 cycles before";
+      HAZARD_CLAIM_AFTER_UNION:   return "first claim after growth on the last union";
+      HAZARD_PEEL_LOSER:          return "first peel of a vertex linked as loser";
+      HAZARD_PEEL_LOSER_BUFFERED: return "the same, its record in the buffer when taken";
+      HAZARD_PEEL_REWRITE:        return "peel of a record the commit just before wrote";
+      HAZARD_CLAIM_REWRITE:       return "claim of a root the commit just before wrote";
+      HAZARD_BUFFER_URGENT:       return "cycles with fewer than 6 clean buffer entries";
+      HAZARD_BUFFER_DIRTY:        return "cycles with every buffer entry dirty";
+      HAZARD_ENTRY_REUSED:        return "buffer entries taken over by another vertex";
+      HAZARD_ROOT_RETURNED:       return "commits on a root that left the buffer lately";
+      HAZARD_ABORT_OPEN:          return "aborts with commits open";
+      HAZARD_ABORT_COMMIT:        return "aborts in or right after a commit's cycle";
+      HAZARD_ABORT_DIRTY:         return "aborts with dirty buffer entries";
+      HAZARD_CLEAR_DIRTY:         return "clears with dirty buffer entries";
+      default:                    return "unknown";
+    endcase
+  endfunction
+
+  function automatic string hazard_line(const ref int unsigned from[HAZARD_KINDS]);
+    string line;
+    line = "";
+    for (int k = 0; k < HAZARD_KINDS; k++) begin
+      line = {line, $sformatf(" %0d", hazards[k] - from[k])};
+    end
+    return line;
+  endfunction
+
+  function automatic bit in_buffer(vertex_t vertex);
+    for (int e = 0; e < BufferDepth; e++) begin
+      if (buffer_valid[e] && buffer_vertex[e] == vertex) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit path_hits(vertex_t vertex, vertex_t target);
+    vertex_t v;
+    v = vertex;
+    for (int hop = 0; hop < RootRecords; hop++) begin
+      if (v == target) begin
+        return 1'b1;
+      end
+      if (model[v].parent == v) begin
+        return 1'b0;
+      end
+      v = model[v].parent;
+    end
+    return 1'b0;
+  endfunction
+
+  // 2: the vertex climbs through the loser of the commit, 1: its root is the commit's root
+  function automatic int unsigned reach(vertex_t vertex, commit_note_t note);
+    if (note.linked && path_hits(vertex, note.loser)) begin
+      return 2;
+    end
+    return (model_find(vertex) == note.winner) ? 1 : 0;
+  endfunction
+
+  function automatic bit wrote(commit_note_t note, vertex_t vertex);
+    return note.written == vertex || (note.linked && note.loser == vertex);
+  endfunction
+
+  function automatic bit returned(vertex_t root);
+    return left_buffer.exists(int'(root)) && cycle - left_buffer[int'(root)] <= ReturnWindow;
+  endfunction
+
+  function automatic void forget_commits();
+    last_commit.valid = 1'b0;
+    last_union.valid  = 1'b0;
+    linked_loser.delete();
+    loser_order = {};
+    left_buffer.delete();
+  endfunction
+
+  // counts the hazards a response meets, ahead of its check against the model
+  function automatic void note_response(int unsigned lane, tag_t tag);
+    request_t req;
+    commit_note_t note;
+    longint unsigned gap;
+    int unsigned reach_a;
+    int unsigned reach_b;
+    bit pair;
+    vertex_t ra;
+    vertex_t rb;
+
+    req  = open_req[lane][tag];
+    pair = req.op == UF_UNITE && 32'(req.b) != BoundaryVertex;
+    if (req.op == UF_FIND) begin
+      if (last_union.valid && cycle - last_union.cycle inside {[1 : 2]}) begin
+        reach_a = reach(req.a, last_union);
+        if (reach_a == 2) begin
+          count(HAZARD_LOSER_FIND);
+        end else if (reach_a == 1) begin
+          count(HAZARD_WINNER_FIND);
+        end
+      end
+      return;
+    end
+
+    ra = model_find(req.a);
+    rb = pair ? model_find(req.b) : ra;
+    if (last_commit.valid) begin
+      gap = cycle - last_commit.cycle;
+      reach_a = reach(req.a, last_commit);
+      reach_b = pair ? reach(req.b, last_commit) : 0;
+      if (req.op == UF_UNITE && last_commit.op == UF_UNITE && last_commit.lane != lane &&
+          gap <= 2 && (reach_a != 0 || reach_b != 0)) begin
+        count(gap == 1 ? HAZARD_SHARED_NEXT : HAZARD_SHARED_SECOND);
+      end
+      if (last_commit.linked && gap <= 2 && req.op != UF_PEEL) begin
+        if (reach_a == 2 || reach_b == 2) begin
+          count(HAZARD_LOSER_COMMIT);
+        end
+        if (reach_a == 1 || reach_b == 1) begin
+          count(HAZARD_WINNER_COMMIT);
+        end
+      end
+      if (last_commit.linked && req.op == UF_CLAIM && reach_a != 0) begin
+        count(HAZARD_CLAIM_AFTER_UNION);
+        if (gap < claim_union_gap_min) begin
+          claim_union_gap_min = gap;
+        end
+      end
+      if (gap <= 2 && req.op == UF_PEEL && wrote(last_commit, req.a)) begin
+        count(HAZARD_PEEL_REWRITE);
+      end
+      if (gap <= 2 && req.op == UF_CLAIM && wrote(last_commit, ra)) begin
+        count(HAZARD_CLAIM_REWRITE);
+      end
+    end
+    if (req.op == UF_PEEL && linked_loser.exists(int'(req.a))) begin
+      count(HAZARD_PEEL_LOSER);
+      if (open_buffered[lane][tag]) begin
+        count(HAZARD_PEEL_LOSER_BUFFERED);
+      end
+      if (cycle - linked_loser[int'(req.a)] < peel_loser_gap_min) begin
+        peel_loser_gap_min = cycle - linked_loser[int'(req.a)];
+      end
+      linked_loser.delete(int'(req.a));
+    end
+    if (req.op != UF_PEEL && (returned(ra) || (pair && returned(rb)))) begin
+      count(HAZARD_ROOT_RETURNED);
+    end
+
+    // what this commit writes
+    note = '{
+        valid: 1'b1,
+        cycle: cycle,
+        lane: lane,
+        op: req.op,
+        linked: 1'b0,
+        winner: ra,
+        loser: ra,
+        written: (req.op == UF_PEEL) ? req.a : ra
+    };
+    if (pair && ra != rb) begin
+      note.linked = 1'b1;
+      if (model[rb].size > model[ra].size || (model[rb].size == model[ra].size && rb < ra)) begin
+        note.winner = rb;
+        note.loser  = ra;
+      end else begin
+        note.loser = rb;
+      end
+      note.written = note.winner;
+      if (last_commit.valid && last_commit.linked && cycle - last_commit.cycle <= 2 &&
+          note.loser == last_commit.winner) begin
+        count(HAZARD_WINNER_LINKED);
+      end
+      last_union = note;
+      linked_loser[int'(note.loser)] = cycle;
+      loser_order.push_back(note.loser);
+    end
+    last_commit = note;
+  endfunction
+
   // bench process: handshakes, responses, monitors and the next requests
   always @(posedge clk) begin
     response_t finds[$];
     response_t commits[$];
     response_t item;
     logic [Lanes-1:0] taken;
+    int unsigned commits_open;
+    int unsigned dirty_count;
     logic ready;
     logic valid;
     tag_t tag;
@@ -337,10 +599,11 @@ module tb_uf;
       for (int l = 0; l < Lanes; l++) begin
         ready = (ctrl.phase == PHASE_PEEL) ? peel.req_ready[l] : grow.req_ready[l];
         if (drive_valid[l] && ready) begin
-          busy_tag[l][drive_tag[l]]   = 1'b1;
-          open_req[l][drive_tag[l]]   = drive_req[l];
+          busy_tag[l][drive_tag[l]] = 1'b1;
+          open_req[l][drive_tag[l]] = drive_req[l];
           open_cycle[l][drive_tag[l]] = cycle;
-          open_peel[l][drive_tag[l]]  = ctrl.phase == PHASE_PEEL;
+          open_peel[l][drive_tag[l]] = ctrl.phase == PHASE_PEEL;
+          open_buffered[l][drive_tag[l]] = in_buffer(drive_req[l].a);
           open_count++;
           taken[l] = 1'b1;
           drive_valid[l] <= 1'b0;
@@ -372,6 +635,7 @@ module tb_uf;
       commits_this_cycle = commits.size();
       expect_true(commits.size() <= 1, "more than one commit in a cycle", 0, 0);
       foreach (finds[i]) begin
+        note_response(finds[i].lane, finds[i].tag);
         check_response(finds[i].lane, finds[i].tag, finds[i].rsp);
       end
       foreach (commits[i]) begin
@@ -398,6 +662,7 @@ module tb_uf;
             commits[i].rsp.new_root == hot_root) begin
           hot_cycles.push_back(cycle);
         end
+        note_response(commits[i].lane, commits[i].tag);
         check_response(commits[i].lane, commits[i].tag, commits[i].rsp);
       end
       foreach (finds[i]) begin
@@ -420,8 +685,53 @@ module tb_uf;
         end
       end
 
+      // buffer occupancy and turnover
+      dirty_count = $countones(buffer_valid & (buffer_dirty | buffer_pending));
+      if (dirty_count > BufferDepth - UrgentFree) begin
+        count(HAZARD_BUFFER_URGENT);
+      end
+      if (dirty_count > dirty_peak) begin
+        dirty_peak = dirty_count;
+      end
+      if (&(buffer_valid & (buffer_dirty | buffer_pending))) begin
+        count(HAZARD_BUFFER_DIRTY);
+      end
+      for (int e = 0; e < BufferDepth; e++) begin
+        if (buffer_valid[e] && held_seen[e] && held_vertex[e] != buffer_vertex[e]) begin
+          count(HAZARD_ENTRY_REUSED);
+        end
+        if (held_valid[e] && !in_buffer(held_vertex[e]) && cycle > clear_cycle + 2) begin
+          left_buffer[int'(held_vertex[e])] = cycle;
+        end
+      end
+      for (int e = 0; e < BufferDepth; e++) begin
+        held_valid[e] = buffer_valid[e];
+        if (buffer_valid[e]) begin
+          held_seen[e]   = 1'b1;
+          held_vertex[e] = buffer_vertex[e];
+        end
+      end
+
       // an abort drops every open request
       if (ctrl.abort === 1'b1) begin
+        commits_open = 0;
+        for (int l = 0; l < Lanes; l++) begin
+          for (int t = 0; t < TagCount; t++) begin
+            if (busy_tag[l][t] && open_req[l][t].op != UF_FIND) begin
+              commits_open++;
+            end
+          end
+        end
+        if (commits_open != 0) begin
+          count(HAZARD_ABORT_OPEN);
+        end
+        if (last_commit.valid && cycle - last_commit.cycle <= 1) begin
+          count(HAZARD_ABORT_COMMIT);
+        end
+        if (|(buffer_valid & buffer_dirty)) begin
+          count(HAZARD_ABORT_DIRTY);
+        end
+        forget_commits();
         dropped = 1'b1;
         watch_writes = 1'b1;
         for (int l = 0; l < Lanes; l++) begin
@@ -431,6 +741,17 @@ module tb_uf;
           end
         end
         open_count = 0;
+      end
+
+      // a clear starts the table afresh
+      if (ctrl.clear === 1'b1) begin
+        if (|(buffer_valid & buffer_dirty)) begin
+          count(HAZARD_CLEAR_DIRTY);
+        end
+        forget_commits();
+        held_valid  = '0;
+        held_seen   = '0;
+        clear_cycle = cycle;
       end
 
       // monitors
@@ -529,6 +850,10 @@ module tb_uf;
   endtask
 
   task automatic finish_case(string name, int unsigned errors_before);
+    $display("tb_uf: hazards of %s in %0d cycles, by column:%s", name, cycle - cycle_mark,
+             hazard_line(hazards_mark));
+    hazards_mark = hazards;
+    cycle_mark   = cycle;
     if (errors == errors_before) begin
       passed++;
       $display("tb_uf: %s passed", name);
@@ -903,6 +1228,299 @@ module tb_uf;
     finish_case("stale root", start_errors);
   endtask
 
+  // fresh vertices of a window, in order from a random start
+  function automatic int unsigned take_fresh(ref int unsigned next);
+    int unsigned v;
+    v = next % Vertices;
+    next++;
+    return v;
+  endfunction
+
+  function automatic int unsigned recent_loser(int unsigned back);
+    return int'(loser_order[loser_order.size()-1-back]);
+  endfunction
+
+  // the phase moves on in the cycle after the table is idle
+  task automatic enter_peel();
+    drain();
+    ctrl.phase <= PHASE_PEEL;
+  endtask
+
+  // claims through the latest loser, then peel updates of the latest losers on every lane, each
+  // met again by a claim and a peel
+  task automatic peel_losers(int unsigned losers);
+    int unsigned v;
+
+    if (loser_order.size() != 0) begin
+      for (int l = 0; l < Lanes; l++) begin
+        issue(l, UF_CLAIM, recent_loser(0));
+      end
+    end
+    for (int i = 0; i < losers && i < loser_order.size(); i++) begin
+      v = recent_loser(i);
+      issue(i % Lanes, UF_PEEL, v, 0, 1'b1, 1'b1);
+      issue((i + 1) % Lanes, UF_PEEL, v, 0, 1'b0, 1'b1);
+      issue((i + 2) % Lanes, UF_CLAIM, v);
+      issue((i + 3) % Lanes, UF_PEEL, model_find(v), 0, 1'($urandom_range(1)), 1'b1);
+    end
+  endtask
+
+  // Aborts at a random cycle up to latest cycles into the traffic, waits for idle and clears at
+  // once. With quiet set, no request follows for QuietAfterClear cycles, so that a late write is
+  // seen at the bank.
+  task automatic abort_traffic(int unsigned latest, bit quiet);
+    int unsigned idle_wait;
+    int unsigned writes_before_clear;
+
+    late_writes = 0;
+    late_responses = 0;
+    step($urandom_range(latest, 1));
+    @(posedge clk);
+    ctrl.abort <= 1'b1;
+    @(posedge clk);
+    ctrl.abort <= 1'b0;
+    for (int l = 0; l < Lanes; l++) begin
+      drive_valid[l] <= 1'b0;
+    end
+    idle_wait = 0;
+    while (!ctrl.uf_idle) begin
+      @(posedge clk);
+      idle_wait++;
+    end
+    expect_true(idle_wait <= IdleAfterAbort, $sformatf("abort: idle after %0d cycles", idle_wait),
+                0, 0);
+    ctrl.phase <= PHASE_CLEAR;
+    ctrl.clear <= 1'b1;
+    @(posedge clk);
+    ctrl.clear <= 1'b0;
+    ctrl.phase <= PHASE_SEED;
+    model_reset();
+    writes_before_clear = late_writes;
+    if (quiet) begin
+      step(QuietAfterClear);
+    end
+    expect_true(writes_before_clear == 0, $sformatf(
+                "abort: %0d writes between the abort and the clear", writes_before_clear), 0, 0);
+    expect_true(late_writes == writes_before_clear, $sformatf(
+                "abort: %0d writes after the clear", late_writes - writes_before_clear), 0, 0);
+    expect_true(late_responses == 0, $sformatf(
+                "abort: %0d responses after the abort", late_responses), 0, 0);
+    watch_writes = 1'b0;
+    dropped = 1'b0;
+  endtask
+
+  // every vertex of the window reads as a singleton after its clear
+  task automatic probe_fresh(const ref int unsigned used[$]);
+    for (int i = 0; i < used.size(); i++) begin
+      issue(i % Lanes, UF_FIND, used[i]);
+    end
+    drain();
+  endtask
+
+  // Unions that start from the loser of the union before, then from its winner. One rung is
+  // issued every stagger cycles, each on the next lane, because rungs queued on one lane would
+  // overtake the chain.
+  task automatic ladder(int unsigned base, int unsigned stagger);
+    int unsigned chain[$];
+
+    // pairs p = base + 2k and q = p + 1; rung k unites q of pair k with p of pair k + 1
+    for (int k = 0; k < 24; k++) begin
+      issue(k % Lanes, UF_UNITE, base + 2 * k, base + 2 * k + 1);
+    end
+    drain();
+    for (int k = 0; k < 23; k++) begin
+      if (k % 2 == 0) begin
+        issue(k % Lanes, UF_UNITE, base + 2 * k + 1, base + 2 * k + 2);
+      end else begin
+        issue(k % Lanes, UF_UNITE, base + 2 * k + 2, base + 2 * k + 1);
+      end
+      step(stagger);
+    end
+    drain();
+    expect_true(model[model_find(base)].size == 48, "ladder: cluster of 48", 0, 0);
+
+    // Clusters of 1, 2, 4, 8 and 16 vertices, each with a lower root than the one before, so
+    // that every rung links the winner of the rung before.
+    chain = {};
+    for (int k = 4; k >= 0; k--) begin
+      chain.push_back(base + 60 + 20 * (4 - k));
+    end
+    for (int width = 1; width < 16; width = width * 2) begin
+      for (int k = 0; k < 5; k++) begin
+        for (int i = 0; i + width < (1 << (4 - k)); i = i + 2 * width) begin
+          issue((i / (2 * width) + k) % Lanes, UF_UNITE, chain[k] + i, chain[k] + i + width);
+        end
+      end
+      drain();
+    end
+    for (int r = 0; r < 4; r++) begin
+      issue(r % Lanes, UF_UNITE, chain[4-r] + (1 << r) - 1, chain[3-r] + 1);
+      step(stagger);
+    end
+    drain();
+    expect_true(model[model_find(chain[0])].size == 31, "ladder: cluster of 31", 0, 0);
+  endtask
+
+  task automatic ladder_case();
+    int unsigned start_errors;
+
+    start_errors = errors;
+    new_window();
+    set_phase(PHASE_GROW);
+    issue_percent = 100;
+    ladder(100, 1);
+    ladder(300, 2);
+    ladder(500, 0);
+
+    // the latest losers are peeled as soon as the phase allows
+    enter_peel();
+    peel_losers(8);
+    drain();
+    finish_case("ladder of unions through the last loser and winner", start_errors);
+  endtask
+
+  // many distinct roots, with unions that come back to roots from a few dozen commits before
+  task automatic turnover_case(int unsigned rounds);
+    int unsigned start_errors;
+    int unsigned next;
+    int unsigned made[$];
+    int unsigned choice;
+    int unsigned a;
+
+    start_errors = errors;
+    new_window();
+    set_phase(PHASE_GROW);
+    issue_percent = 100;
+    next = $urandom_range(Vertices - 1);
+    made = {};
+    for (int i = 0; i < rounds; i++) begin
+      for (int l = 0; l < Lanes; l++) begin
+        choice = $urandom_range(99);
+        if (made.size() < 24 || choice < 45) begin
+          a = take_fresh(next);
+          issue(l, UF_UNITE, a, take_fresh(next));
+          made.push_back(a);
+        end else if (choice < 80) begin
+          issue(l, UF_UNITE, made[made.size()-1-$urandom_range(23, 6)], take_fresh(next));
+        end else if (choice < 90) begin
+          issue(l, UF_UNITE, made[made.size()-1-$urandom_range(23, 6)],
+                made[made.size()-1-$urandom_range(23, 6)]);
+        end else begin
+          issue(l, UF_FIND, made[made.size()-1-$urandom_range(23, 0)]);
+        end
+      end
+    end
+    enter_peel();
+    peel_losers(12);
+    drain();
+    new_window();
+    probe_fresh(made);
+    finish_case($sformatf("buffer turnover (%0d rounds)", rounds), start_errors);
+  endtask
+
+  // A few vertices hammered from every lane. A vertex of the set is now and then replaced by a
+  // fresh one, so that unions keep linking distinct roots. A window ends normally (ending 0) or by
+  // an abort in seed, growth or peel.
+  task automatic hot_window(int unsigned size, int unsigned rounds, int unsigned ending, bit quiet);
+    int unsigned next;
+    int unsigned hot[$];
+    int unsigned used[$];
+    int unsigned pool[$];
+    int unsigned choice;
+    int unsigned x;
+
+    new_window();
+    issue_percent = 100;
+    next = $urandom_range(Vertices - 1);
+    hot = {};
+    for (int i = 0; i < size; i++) begin
+      hot.push_back(take_fresh(next));
+    end
+    used = hot;
+
+    // seeds and finds on the set
+    for (int i = 0; i < size / 2; i++) begin
+      issue(i % Lanes, UF_SEED, hot[i]);
+      issue((i + 1) % Lanes, UF_FIND, hot[i]);
+      issue((i + 2) % Lanes, UF_FIND, hot[(i+1)%size]);
+    end
+    if (ending == EndSeed) begin
+      abort_traffic(4, quiet);
+      probe_fresh(used);
+      return;
+    end
+    drain();
+
+    set_phase(PHASE_GROW);
+    for (int i = 0; i < rounds; i++) begin
+      for (int l = 0; l < Lanes; l++) begin
+        if ($urandom_range(99) < 10) begin
+          x = take_fresh(next);
+          hot[$urandom_range(size-1)] = x;
+          used.push_back(x);
+        end
+        choice = $urandom_range(99);
+        if (choice < 60) begin
+          issue(l, UF_UNITE, hot[$urandom_range(size-1)], hot[$urandom_range(size-1)]);
+        end else if (choice < 68) begin
+          issue(l, UF_UNITE, hot[$urandom_range(size-1)], BoundaryVertex);
+        end else begin
+          issue(l, UF_FIND, hot[$urandom_range(size-1)]);
+        end
+      end
+    end
+    if (ending == EndGrow) begin
+      abort_traffic(rounds, quiet);
+      probe_fresh(used);
+      return;
+    end
+
+    // growth ends with a union of a fresh vertex, which the first claims of peel climb through
+    drain();
+    x = take_fresh(next);
+    used.push_back(x);
+    issue(0, UF_UNITE, x, hot[0]);
+
+    // peel updates and claims on the latest losers, their roots and the set
+    enter_peel();
+    pool = hot;
+    for (int i = 0; i < size && i < loser_order.size(); i++) begin
+      pool.push_back(recent_loser(i));
+      pool.push_back(model_find(recent_loser(i)));
+    end
+    peel_losers(4);
+    for (int i = 0; i < rounds / 2; i++) begin
+      for (int l = 0; l < Lanes; l++) begin
+        choice = $urandom_range(99);
+        x = pool[$urandom_range(pool.size()-1)];
+        if (choice < 35) begin
+          issue(l, UF_CLAIM, x);
+        end else if (choice < 80) begin
+          issue(l, UF_PEEL, x, 0, 1'($urandom_range(1)), 1'($urandom_range(1)));
+        end else begin
+          issue(l, UF_FIND, x);
+        end
+      end
+    end
+    if (ending == EndPeel) begin
+      abort_traffic(rounds / 2, quiet);
+    end else begin
+      drain();
+      new_window();
+    end
+    probe_fresh(used);
+  endtask
+
+  task automatic hot_case(int unsigned windows, int unsigned rounds);
+    int unsigned start_errors;
+
+    start_errors = errors;
+    for (int w = 0; w < windows; w++) begin
+      hot_window(4 + $urandom_range(4), rounds, w % 4, 1'(w / 4 % 2));
+    end
+    finish_case($sformatf("hot set (%0d windows of %0d rounds)", windows, rounds), start_errors);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     ctrl.phase = PHASE_IDLE;
@@ -923,6 +1541,18 @@ module tb_uf;
     stale_watch = 1'b0;
     unite_latency_max = 0;
     compress_writes = 0;
+    for (int k = 0; k < HAZARD_KINDS; k++) begin
+      hazards[k] = 0;
+      hazards_mark[k] = 0;
+    end
+    cycle_mark = 0;
+    clear_cycle = 0;
+    dirty_peak = 0;
+    held_valid = '0;
+    held_seen = '0;
+    peel_loser_gap_min = '1;
+    claim_union_gap_min = '1;
+    forget_commits();
     for (int l = 0; l < Lanes; l++) begin
       drive_tag[l] = '0;
       drive_req[l] = '{op: UF_FIND, a: '0, b: '0, peel: '0};
@@ -932,6 +1562,9 @@ module tb_uf;
     end
     model_reset();
     trace = $test$plusargs("uf_trace");
+    if (!$value$plusargs("uf_hot_windows=%d", hot_windows)) begin
+      hot_windows = 48;
+    end
     step(4);
     rst_n <= 1'b1;
     step(2);
@@ -944,11 +1577,22 @@ module tb_uf;
     seed_claim_peel_case();
     abort_case();
     stale_root_case();
+    ladder_case();
+    turnover_case(200);
+    hot_case(hot_windows, 40);
     random_case(600);
 
     $display("tb_uf: %0d responses, %0d checks, longest unite %0d cycles, %0d compression writes",
              responses, checks, unite_latency_max, compress_writes);
     expect_true(unite_latency_max <= UniteBound, "unite bound", 0, 0);
+    $display("tb_uf: hazards in %0d cycles", cycle);
+    for (int k = 0; k < HAZARD_KINDS; k++) begin
+      $display("tb_uf: %2d %6d %s", k, hazards[k], hazard_name(hazard_e'(k)));
+    end
+    $display("tb_uf: shortest gap from a loser's link to its peel %0d cycles, union to claim %0d",
+             peel_loser_gap_min, claim_union_gap_min);
+    $display("tb_uf: at most %0d of %0d buffer entries dirty or in write-back", dirty_peak,
+             BufferDepth);
     if (errors != 0) begin
       failed = (failed == 0) ? 1 : failed;
     end
