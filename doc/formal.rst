@@ -332,10 +332,10 @@ sar_uf_props is bound to sar_uf by formal/uf/sar_uf_props_bind.sv, and formal/uf
 both files for any testbench that holds sar_uf. ``make formal`` runs the unit testbench tb_uf
 with it. In simulation the checker tracks all 2,185 records and all 64 tags, and at the end of
 the run prints how many cycles met each hazard cover. With seed 1 tb_uf meets every one of them:
-the stale-root case in 5 cycles (its follow in 15), both roots forwarded in 37 and both entries
-hit at commit in 31, a shared root in one cycle in 498, a claim racing a find in 538 (all of
-them with the find below the root) and a peel update in 738, and the bank checker sees a
-compression write queued at an abort in 2 banks.
+the stale-root case in 4 cycles (its follow in 425), both roots forwarded in 264 and both entries
+hit at commit in 217, a shared root in one cycle in 1,887, a claim racing a find in 773 (719 of
+them with the find below the root) and a peel update in 1,383. tb_uf itself counts a compression
+write queued at the end of growth in 147 cycles.
 
 What the proofs leave out
 =========================
