@@ -43,8 +43,8 @@ bind sar_uf sar_uf_props #(
     .buffer_vertex(buffer_vertex),
     .write_valid(write_valid),
     .write_pair(write_pair),
-    .write_a_hit(write_a_hit),
-    .write_b_hit(write_b_hit),
+    .write_a_hit(u_buffer.hit_a),
+    .write_b_hit(u_buffer.hit_b),
     .tag_open(),
     .response_stray(),
     .unite_late()
