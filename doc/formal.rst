@@ -154,42 +154,44 @@ Tasks
 task            phases       initial depth engine   run time time-out checks
                              values
 =============== ============ ======= ===== ======== ======== ======== ===============================
-partition_root  GROW only    zero    16    smtbmc   164 s    540 s    f_root
+partition_root  GROW only    zero    16    smtbmc   171 s    540 s    f_root
                                            bitwuzla
-partition_merge GROW only    zero    16    smtbmc   127 s    420 s    f_merge, f_flags, f_self
+partition_merge GROW only    zero    16    smtbmc   178 s    540 s    f_merge, f_flags, f_self
                                            bitwuzla
-lifecycle_root  every phase, zero    16    smtbmc   177 s    540 s    f_root
+lifecycle_root  every phase, zero    16    smtbmc   161 s    540 s    f_root
                 aborts                     bitwuzla
-lifecycle_merge every phase, zero    16    smtbmc   154 s    480 s    f_merge, f_flags, f_self
+lifecycle_merge every phase, zero    16    smtbmc   170 s    540 s    f_merge, f_flags, f_self
                 aborts                     bitwuzla
-progress        GROW only    free    27    abc bmc3 45 s     180 s    f_response_open, f_unite_bound
-control         every phase, free    28    abc bmc3 72 s     240 s    f_response_open, f_unite_bound,
+progress        GROW only    free    27    abc bmc3 52 s     180 s    f_response_open, f_unite_bound
+control         every phase, free    28    abc bmc3 82 s     300 s    f_response_open, f_unite_bound,
                 aborts                                                f_abort_idle,
                                                                       f_no_response_after_abort
-cover           GROW only    zero    15    smtbmc   40 s     120 s    c_stale_follow, c_forward_both,
+cover           GROW only    zero    15    smtbmc   33 s     120 s    c_stale_follow, c_forward_both,
                                            yices                      c_forward_both_commit,
                                                                       c_same_root_one_cycle,
                                                                       c_cluster_of_three, c_two_hops
-cover_stale     GROW only,   zero    15    smtbmc   32 s     120 s    c_stale_root
+cover_stale     GROW only,   zero    15    smtbmc   42 s     180 s    c_stale_root
                 2 contexts                 yices
                 per lane
-cover_peel      every phase, zero    20    smtbmc   87 s     300 s    c_claim_during_find,
+cover_peel      every phase, zero    20    smtbmc   124 s    420 s    c_claim_during_find,
                 GUIDE 1                    yices                      c_claim_during_path_find,
                                                                       c_peel_update
-cover_abort     SEED, GROW,  zero    19    smtbmc   96 s     300 s    c_queued_at_growth_end
+cover_abort     SEED, GROW,  zero    19    smtbmc   112 s    360 s    c_queued_at_growth_end
                 aborts,                    yices
                 GUIDE 2
 =============== ============ ======= ===== ======== ======== ======== ===============================
 
-Run times are wall-clock. They were measured in ``make ci`` held to two cores (taskset) of the
-8-core development machine, with the tasks run two at a time, one core each, while other work
-loaded the other six cores to a load average of 10 to 14. The time-out of each task is three times
-its run time, rounded up to whole minutes, which leaves room for a task that shares its core. The
-data tasks start every flop without reset at zero (setundef -zero -init), because with free initial
-data the solver reaches far less depth within the time-out, and the cover tasks do the same. Note
-that this hides a use of uninitialized data from those tasks. The progress and control tasks keep
-free initial values. Each data task checks part of the four data assertions, because one task with
-all four reaches depth 16 only in about 340 s.
+Run times are wall-clock, the longer of two runs of each task. The tasks were run two at a time,
+each held to one core (taskset) of the 8-core development machine, while other work kept the load
+average between 8 and 24. The time-out of each task is three times its run time, rounded up to whole
+minutes, which leaves room for a task that shares its core. The time that make prints after each
+task is the process time from the status file of SymbiYosys, and it falls below the wall time when
+the core is shared (131 s against 161 s for lifecycle_root). The data tasks start every flop without
+reset at zero (setundef -zero -init), because with free initial data the solver reaches far less
+depth within the time-out, and the cover tasks do the same. Note that this hides a use of
+uninitialized data from those tasks. The progress and control tasks keep free initial values. Each
+data task checks part of the four data assertions, because one task with all four reaches depth 16
+only in about 340 s.
 
 Unite latency grows with the depth explored. At this size a bound of 14 cycles fails at step 23,
 when a unite whose two finds share one bank waits behind urgent write-backs and a second hop.

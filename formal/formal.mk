@@ -5,16 +5,16 @@ FORMAL_BUILD := build/formal
 # on two cores, rounded up to whole minutes. A bmc task passes as bounded to its depth, a prove
 # task as proved.
 FORMAL_PROOFS := \
-  formal/uf/sar_uf.sby:control:240 \
+  formal/uf/sar_uf.sby:control:300 \
   formal/uf/sar_uf.sby:progress:180 \
   formal/uf/sar_uf.sby:partition_root:540 \
-  formal/uf/sar_uf.sby:partition_merge:420 \
+  formal/uf/sar_uf.sby:partition_merge:540 \
   formal/uf/sar_uf.sby:lifecycle_root:540 \
-  formal/uf/sar_uf.sby:lifecycle_merge:480 \
+  formal/uf/sar_uf.sby:lifecycle_merge:540 \
   formal/uf/sar_uf.sby:cover:120 \
-  formal/uf/sar_uf.sby:cover_stale:120 \
-  formal/uf/sar_uf.sby:cover_peel:300 \
-  formal/uf/sar_uf.sby:cover_abort:300 \
+  formal/uf/sar_uf.sby:cover_stale:180 \
+  formal/uf/sar_uf.sby:cover_peel:420 \
+  formal/uf/sar_uf.sby:cover_abort:360 \
   formal/seq/sar_seq.sby:prove:240 \
   formal/seq/sar_seq.sby:cover:60
 
