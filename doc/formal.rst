@@ -139,7 +139,7 @@ one lane holds the waiting unite and the other runs those three unites one after
 at least 7 cycles from request to the next request when its roots come from the banks, so the
 waiting unite would stay open for 20 cycles or more, beyond the unite bound of 18. A search at
 one context per lane found no such trace up to step 19. cover_stale therefore gives each lane 2
-contexts. In its trace lane 1's unite of vertices 6 and 2 holds root 6 when lane 0 links 6 under
+contexts. In one trace that reaches it, lane 1's unite of vertices 6 and 2 holds root 6 when lane 0 links 6 under
 1 at step 9, lane 0 and lane 1 then commit unites of 2 and 7 and of 3 and 2, the second placing
 vertex 3 in the entry of 6, and the unite of 6 and 2 commits at step 14 with root 1 in place
 of 6.
