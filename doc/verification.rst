@@ -126,6 +126,27 @@ with 41 defects and the weight table 0xB00A00E2 (store bound 1,013) and one with
 run holds the same ones. Three have flat weights and three random weights, and each has a store
 bound from 960 to 1,024.
 
+Root-table testbench
+====================
+
+``make unit-uf`` runs the testbench tb_uf, which drives sar_uf alone through its two lane
+interfaces and its window control and checks every response against a model of the root table.
+Besides random rounds and the directed hazards of the design review, three cases aim at the
+forwarding of in-flight unions. A ladder of staggered unites runs each unite through the loser or
+the winner of the one before and peels the latest losers as soon as the phase allows. A turnover
+case unites many distinct roots and comes back to roots whose buffer entries have been given up.
+A hot-set case of 48 windows sends requests from every lane in every cycle on four to eight
+vertices, ends each window normally or by an abort in SEED, GROW or PEEL, and reads every vertex
+back as a singleton after the clear.
+
+The testbench counts at the ports how often each hazard is met and prints the counts at the end.
+With seed 1, in 13,820 cycles, a commit follows on the winner of the union just before in 931
+cycles and through its loser in 139, a loser is peeled while its record is in the buffer in 123,
+a commit finds its root's entry given up lately in 527, and an abort comes with commits open in 37.
+Two hazards are never met: every buffer entry dirty (at most 9 of 12, since write-backs become
+urgent below 6 clean entries) and a clear with dirty entries (uf_idle is low while an entry is
+dirty).
+
 Gate-level simulation
 =====================
 
