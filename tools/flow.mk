@@ -119,36 +119,30 @@ SYNTH_SCRIPT = timeout $(SYNTH_TIMEOUT) $(GATESYN) tools/synth.tcl
 # The flat run gives the timing of the whole design. A second run keeps the units in place with
 # the ports of their text and writes units/TOP.v, the netlist of the release, which is laid out
 # and proved unit by unit.
+# NAME.groups names pin patterns whose worst endpoint each run reports in groups.rpt.
 # $(call synth_build,NAME,FILELIST,TOP,PARAMETERS,SDC,UNITS)
 define synth_build
 	@rm -rf $(SYNTH_ROOT)/$(1)
 $(call checked,synth $(1),$(SYNTH_ROOT)/$(1)/synth.log,\
   start=$$(date +%s); \
-  $(SYNTH_ENV) $(SYNTH_SCRIPT) $(3) $(2) $(SYNTH_ROOT)/$(1) $(5) $(NPROC) $(4) && \
+  $(SYNTH_ENV) SYNTH_GROUPS='$($(1).groups)' \
+  $(SYNTH_SCRIPT) $(3) $(2) $(SYNTH_ROOT)/$(1) $(5) $(NPROC) $(4) && \
   echo "$$(( $$(date +%s) - start ))" > $(SYNTH_ROOT)/$(1)/wall_seconds)
 $(if $(6),$(call checked,synth units $(1),$(SYNTH_ROOT)/$(1)/units/synth.log,\
   start=$$(date +%s); \
-  $(SYNTH_ENV) SYNTH_UNITS='$(6)' \
+  $(SYNTH_ENV) SYNTH_UNITS='$(6)' SYNTH_GROUPS='$($(1).groups)' \
   $(SYNTH_SCRIPT) $(3) $(2) $(SYNTH_ROOT)/$(1)/units $(5) $(NPROC) $(4) && \
   echo "$$(( $$(date +%s) - start ))" > $(SYNTH_ROOT)/$(1)/units/wall_seconds))
 $(call checked,synth report $(1),$(SYNTH_ROOT)/$(1)/summary.txt,\
   $(PYTHON) tools/synth_report.py $(SYNTH_ROOT)/$(1) --top $(3) --macros '$(MACRO_CELLS)' \
     $(if $(6),--units '$(6)'))
 	@cat $(SYNTH_ROOT)/$(1)/summary.txt
-endef
-
-# $(call synth_paths,NAME,TOP,SDC,PATTERNS): the worst endpoint of each pin pattern in the flat
-# and the units-kept netlist of a build, timed as the synthesis reports time them
-define synth_paths
-$(call checked,synth paths $(1),$(SYNTH_ROOT)/$(1)/paths_by_group.rpt,\
-  for netlist in $(SYNTH_ROOT)/$(1)/$(2).v $(SYNTH_ROOT)/$(1)/units/$(2).v; do \
-    echo "netlist $$netlist"; \
-    $(SYNTH_ENV) timeout $(SYNTH_TIMEOUT) $(GATESYN) tools/paths.tcl $$netlist $(3) $(2) $(4) \
-      || exit 1; \
+$(if $($(1).groups),$(call checked,synth groups $(1),$(SYNTH_ROOT)/$(1)/groups.txt,\
+  for run in $(SYNTH_ROOT)/$(1) $(if $(6),$(SYNTH_ROOT)/$(1)/units); do \
+    echo "$$run"; grep '^Endpoint' $$run/groups.rpt; \
+    test "$$(grep -c '^Endpoint' $$run/groups.rpt)" -eq $(words $($(1).groups)) || exit 1; \
   done)
-	@test "$$(grep -c '^Endpoint' $(SYNTH_ROOT)/$(1)/paths_by_group.rpt)" -eq \
-	  $$(( 2 * $(words $(4)) )) || { echo "[FAIL] synth paths $(1): an endpoint is missing"; exit 1; }
-	@grep -E '^(netlist|pattern|Endpoint)' $(SYNTH_ROOT)/$(1)/paths_by_group.rpt
+	@cat $(SYNTH_ROOT)/$(1)/groups.txt)
 endef
 
 include tools/layout.mk

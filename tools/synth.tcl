@@ -74,3 +74,15 @@ report_checks -path_count 100000 -slack_max 0 -format end > $out_dir/failing.rpt
 report_checks -path_count 10 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 10 > $out_dir/paths.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
+
+# the worst endpoint of each pin pattern in SYNTH_GROUPS
+if {[info exists env(SYNTH_GROUPS)] && [llength $env(SYNTH_GROUPS)]} {
+  file delete $out_dir/groups.rpt
+  foreach pattern $env(SYNTH_GROUPS) {
+    set pins [get_pins -hierarchical $pattern]
+    if {![llength $pins]} {
+      error "no pin matches $pattern"
+    }
+    report_checks -to $pins -path_count 1 -format end >> $out_dir/groups.rpt
+  }
+}
