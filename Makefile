@@ -16,6 +16,9 @@ include dv/bpd/system/bpd_system.mk
 # that synthesis keeps in place for the layout and the proofs
 BUILDS ?= sar_ufd sar_rfs sar_bpd_x sar_bpd_z
 sar_ufd.units := sar_ingest sar_seq sar_graph sar_grow sar_uf sar_peel sar_commit sar_csr
+# register groups of the root table whose worst endpoint synthesis reports
+sar_ufd.groups := *u_uf*u_buffer.*_q*/D *u_uf*u_commit.*/D *u_uf*rsp_q*/D *u_uf*u_slot.*/D \
+  *u_uf*u_bank.*/D *u_uf*/D
 
 # the belief-propagation decoder is built for each check type
 sar_bpd_x.top := sar_bpd
@@ -85,13 +88,6 @@ elab-%:
 synth: $(addprefix synth-,$(BUILDS))
 synth-%:
 	$(call synth_build,$*,$(call build_list,$*)_syn.f,$(call build_top,$*),$($*.params),$(call build_sdc,$*),$($*.units))
-
-# the worst endpoint of each group of the root table's registers in both netlists of make synth
-UF_PATH_GROUPS := '*u_uf*u_buffer.rec_q*/D' '*u_uf*u_buffer.vertex_q*/D' '*u_uf*u_buffer.*_q*/D' \
-  '*u_uf*u_commit.*/D' '*u_uf*rsp_q*/D' '*u_uf*u_slot.*/D' '*u_uf*u_bank.*/D' '*u_uf*/D'
-.PHONY: synth-paths
-synth-paths:
-	$(call synth_paths,sar_ufd,sar_ufd,$(call build_sdc,sar_ufd),$(UF_PATH_GROUPS))
 
 # layout of the top for a release, outside CI, from the netlist that keeps the units
 pnr: synth-sar_ufd
