@@ -101,13 +101,13 @@ Results
 ========================== ======================== ========
 measure                    result                   target
 ========================== ======================== ========
-lines                      2,579 of 2,617 (98.5%)   90%
-branches                   1,381 of 1,400 (98.6%)   90%
+lines                      2,571 of 2,607 (98.6%)   90%
+branches                   1,383 of 1,401 (98.7%)   90%
 cover points               31 of 31 hit             all
 ========================== ======================== ========
 
-These figures come from the ``.ci/run`` of commit d95c2cb, in which the coverage list ran with two
-jobs beside the other checks on eight cores.
+These figures come from ``make top-coverage`` with three jobs on the RTL of commit 73fc65c, on
+eight cores that other simulations shared, in 17 minutes.
 
 Growth testbench
 ================
