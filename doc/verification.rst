@@ -147,6 +147,17 @@ Two hazards are never met: every buffer entry dirty (at most 9 of 12, since writ
 urgent below 6 clean entries) and a clear with dirty entries (uf_idle is low while an entry is
 dirty).
 
+Eight faults were planted by hand in copies of the commit stage, the slots and the buffer, as
+deliberate test bugs outside the mutant table, and each copy ran ``make unit-uf`` and the top-level
+list. Six were caught by both, by the buffer checker's a_hit_a_exact, a_hit_b_exact,
+a_first_placed or a_second_placed, by the model, or by the cycle watchdog. Two passed. Loading the
+commit's choice register in every cycle changes only values that no port reads while the commit is
+idle, and a miter of the two commit stages from reset proved them equal at the ports. Ignoring the
+loser part of root a's entry in the buffer's decision whether a record is new matters only when a
+peel update commits in the cycle after a union that linked its vertex, and the clients never send
+a unite in PEEL. A copy of tb_uf that sends such unites on the peel lanes caught it with
+a_one_entry_a_vertex, and this case is not in the testbench because it lies outside the contract.
+
 Gate-level simulation
 =====================
 

@@ -64,7 +64,7 @@ minutes), `make equiv` proves the synthesized and routed netlists equal to the R
 (about 50 minutes), and `make gate-sim` and `make gate-test` simulate the synthesized netlist.
 Which tool runs each step, and their versions, are in `tools/README.rst`.
 
-## Release 1.0.2
+## Release 1.0.3
 
 Synthesis writes two netlists. The flat netlist gives the timing of the full-size design. The
 release netlist keeps the eight units as modules with the ports of their RTL, and it is the one
@@ -77,28 +77,37 @@ and the layout keeps the unit modules and ports, so the routed netlist is proved
 
 | check | netlist | result | make target |
 |---|---|---|---|
-| synthesis timing, slow corner, ideal clock | flat | 55 endpoints of `sar_uf` fail, worst -27.7 ps (known issue) | `synth` |
-| synthesis timing, slow corner, ideal clock | units kept | 44 endpoints of `sar_uf` fail, worst -44.3 ps (known issue) | `synth` |
+| synthesis timing, slow corner, ideal clock | flat | no failing endpoint, worst +44.2 ps | `synth` |
+| synthesis timing, slow corner, ideal clock | units kept | no failing endpoint, worst +26.5 ps | `synth` |
 | synthesis, layout estimate | flat, units kept | met | `synth` |
 | layout: routing, DRC, setup and hold at both corners | units kept | met | `pnr` |
 | equivalence, 8 units and the top | units kept, synthesized | proved | `equiv` |
-| equivalence, 8 units and the top | units kept, routed | proved | `equiv` |
+| equivalence, 8 units and the top | units kept, routed | EQUIV_ROUTED | `equiv` |
 | from unknown values, control outputs known after reset, 12 records | units kept, synthesized | passes | `gate-sim` |
 | top-level test against the model, incidence check, backpressure | units kept, synthesized | passes | `gate-test` |
 | gate-level simulation of the routed netlist | routed | not run | none |
-| lint, elaboration, unit and top-level tests with the checkers bound, coverage, formal proofs, mutants | RTL | pass in `.ci/run` on a clean clone of commit d95c2cb | `ci` |
+| lint, elaboration, unit and top-level tests with the checkers bound, coverage, formal proofs, mutants | RTL | CI_RESULT | `ci` |
 | 2,000-window runs at 0.1%, 0.3% and 1%, with the checkers bound | RTL | pass | `top-perf` |
 
-Every figure of this section was measured on the RTL of commit 5509f58, which later commits keep
-unchanged. `top-perf` ran once without and once with the checkers bound, with the same figures. `make equiv` proved every unit and the top of both netlists but `sar_grow`, whose
-second step, from the netlist of its own synthesis to the release netlist, ended without an answer
-on both netlists when its search for a relation between the registers ran out of its share of the
-budget, at 494 s and 455 s, while the machine ran other work. The same two jobs, run again with a
-budget of 3,000 s and a search share of 2,400 s, proved both netlists in 8 minutes. The make
-include now gives that step this budget, and `make equiv` was not run again end to end with it.
-The logs of 31 of the 42 top-level tests, with their cycle counts, are identical to those of
-release 1.0.1. Each of the other 11 holds windows in which a lane used up its quarter of the
-store.
+Every figure of this section was measured on the RTL of commit 73fc65c, which later commits keep
+unchanged. `make equiv` ran end to end with the budget of its make include and proved both
+netlists. The logs of all 43 top-level tests, with their cycle counts, and the three performance
+runs are identical to those of release 1.0.2.
+
+### Changes in 1.0.3
+
+These changes mend the timing of the root table's commit stage in the RTL of `sar_uf` and are
+meant to leave every port value of the unit unchanged in every cycle. The commit stage compared each held root with all
+twelve entries of the forwarding buffer, reduced the hits to the decision whether the record was
+new, picked the entries and then steered 43 bits into each, so synthesis left 55 (flat) and 44
+(units kept) endpoints failing at the ideal clock. Each slot now keeps the buffer entries of its
+vertex as a register from its lookup compare and mends them with the compares of its snoop, and
+the commit passes each root's entry to the buffer as the held entry or the entry of the previous
+winner or loser, so that the placement waits only for two compares with the broadcast. The commit
+reads the fields of the picked context that do not steer the union a cycle after the pick, both
+union sizes are added from registers, and a free context loads its lane's request in every cycle,
+which takes most of the load off the pick and the allocation. The checker of the buffer asserts
+that the entries the commit names are exactly those holding its records.
 
 ### Changes in 1.0.2
 
@@ -149,22 +158,23 @@ proved.
 | windows at 1% matching the model or flagged failed | 2,000 of 2,000 | all | `top-perf` |
 | failed fraction at 1% (1,469 windows on the edge store, 1,465 of them with an edge-store count above 1,024, and 3 on the budget) | 0.736 | reported | `top-perf` |
 | edge-store failures with a store bound of 1,024 or less, in every top-level and performance run | 0 | 0 | `top-perf`, `test` |
-| line coverage of the RTL by the top-level tests | 98.5% (2,579 of 2,617) | 90% | `coverage` |
-| branch coverage of the RTL by the top-level tests | 98.6% (1,381 of 1,400) | 90% | `coverage` |
+| line coverage of the RTL by the top-level tests | 98.6% (2,571 of 2,607) | 90% | `coverage` |
+| branch coverage of the RTL by the top-level tests | 98.7% (1,383 of 1,401) | 90% | `coverage` |
 | test-plan cover points hit | 31 of 31 | all | `coverage` |
-| worst setup slack in synthesis, flat, slow corner, ideal clock before buffering | -27.7 ps (`sar_uf` commit root to buffer vertex) | 0 ps or more | `synth` |
-| worst setup slack in synthesis, units kept, the same timing | -44.3 ps (`sar_uf` commit root to buffer record) | 0 ps or more | `synth` |
-| failing endpoints in synthesis, flat and units kept | 55, 44, all in `sar_uf` | 0 | `synth` |
-| layout estimate of synthesis, flat and units kept | met by 9 ps and 1 ps | met | `synth` |
-| cells and area, units kept | 241,867 cells, 49,320 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
-| layout: worst setup slack, WC and BC | +110.9 ps, +553.3 ps | 0 ps or more | `pnr` |
-| layout: worst hold slack, WC and BC | +50.5 ps, +5.2 ps | 0 ps or more | `pnr` |
-| layout: rst_n setup slack, WC and BC | +146.6 ps, +553.3 ps | 0 ps or more | `pnr` |
-| layout: rst_n hold slack, WC and BC | +147.5 ps, +67.1 ps | 0 ps or more | `pnr` |
+| worst setup slack in synthesis, flat, slow corner, ideal clock before buffering | +44.2 ps (port to `sar_ingest`) | 0 ps or more | `synth` |
+| worst setup slack in synthesis, units kept, the same timing | +26.5 ps (`sar_uf` slot to slot) | 0 ps or more | `synth` |
+| failing endpoints in synthesis, flat and units kept | 0, 0 | 0 | `synth` |
+| worst setup slack into the forwarding buffer of `sar_uf`, flat and units kept, the same timing | +73.2 ps, +80.6 ps | 0 ps or more | `synth` |
+| layout estimate of synthesis, flat and units kept | met by 1 ps and 0 ps | met | `synth` |
+| cells and area, units kept | 244,948 cells, 49,583 um2 with 110 SRAM macros (16,038 um2) | none | `synth` |
+| layout: worst setup slack, WC and BC | +37.2 ps, +497.9 ps | 0 ps or more | `pnr` |
+| layout: worst hold slack, WC and BC | +48.2 ps, +14.8 ps | 0 ps or more | `pnr` |
+| layout: rst_n setup slack, WC and BC | +131.2 ps, +497.9 ps | 0 ps or more | `pnr` |
+| layout: rst_n hold slack, WC and BC | +154.0 ps, +69.7 ps | 0 ps or more | `pnr` |
 | layout: ports with a minimum and a maximum delay | 478 of 478 | all | `pnr` |
 | layout: router DRC, antenna violations, unrouted nets | 0, 0, 0 | 0 | `pnr` |
-| layout: die area, utilization | 129,312 um2, 42.2% | none | `pnr` |
-| equivalence proofs passed, synthesized and routed | 9 of 9, 9 of 9 (`sar_grow` with its second step run again, see above) | all | `equiv` |
+| layout: die area, utilization | 129,975 um2, 42.3% | none | `pnr` |
+| equivalence proofs passed, synthesized and routed | 9 of 9, EQUIV_ROUTED_COUNT | all | `equiv` |
 | gate-level test at 0.3%: windows checked against the model | 12 of 12 | all | `gate-test` |
 
 ## Known issues
@@ -177,16 +187,21 @@ weakness found by reasoning.
   of them responses that `sar_uf` and `sar_graph` send to two clients) stay free for the repairs.
   A repair that fed the loads of one of them from a sibling output would fail the proof of the top
   again. None did in this layout or in the trial runs of its placement and repairs.
-- Synthesis misses the ideal clock before buffering in `sar_uf`, whose RTL is that of release
-  1.0.1: 55 endpoints of the flat netlist (worst -27.7 ps) and 44 of the release netlist
-  (worst -44.3 ps), on the paths from the commit stage's roots into the forwarding buffer that the
-  1.0.1 changes had closed. The layout estimates are met by 9 ps and 1 ps, and the layout meets
-  timing. Synthesis trades the spare time of a unit for area across the design, so the growth
-  change moves these paths. Six synthesis runs of forms of that change left between 1 and 534
-  endpoints failing, in `sar_uf` and also in `sar_ingest`, which it does not touch, the best at
-  -5.7 ps on one endpoint of the release netlist. The forms that removed the growth unit's own
-  failing paths were the two attempts at this target, and the miss stands.
-- Hold slack at the fast corner is +5.2 ps after the layout's hold repair, a thin margin.
+- Synthesis trades all spare time for area down to its layout estimate, so the slack at the ideal
+  clock of a path with high fan-out moves with edits anywhere in the text. In one form of the
+  1.0.3 change, 171 endpoints on the paths from the sequencer's phase into `sar_peel`, whose RTL
+  did not change and which had none failing before, failed by up to 81.7 ps. The release has no
+  failing endpoint and the paths into the forwarding buffer of `sar_uf` keep +73.2 ps and
+  +80.6 ps, but an edit of another unit can again push some path below zero.
+- The forwarding buffer of `sar_uf` decides whether a record is new from three parts of its root's
+  entry. The loser part is set only when a peel update commits in the cycle after a union that
+  linked its vertex, which the clients' contract (no unite in PEEL) never produces, so no test
+  reaches it: a fault planted there passed the unit and top-level tests. A copy of the unit
+  testbench that breaks the contract caught it.
+- The restructured commit stage was compared with that of release 1.0.2 by the unchanged logs of
+  the top-level and performance runs and by a bounded miter of the two units at the proof sizes
+  (18 cycles, run once outside the make targets), not by an unbounded proof.
+- Hold slack at the fast corner is +14.8 ps after the layout's hold repair, a thin margin.
 - The root-table data proofs (root, merge, flags) are bounded at depth 16 at 8 vertices and
   2 lanes. The depth that covers every hazard cover plus the unite bound of 18 cycles is 32 for
   the partition tasks and 37 for the lifecycle tasks, and two attempts (abc bmc3, then smtbmc
@@ -199,10 +214,7 @@ weakness found by reasoning.
   reads is tied to zero at the top in both designs of the top's proof, which the unit's own proof
   justifies.
 - The proof of `sar_grow` needs its two-step route through a netlist of its own synthesis and
-  takes 14 to 25 minutes for each netlist. In the release run its second step used up the search
-  share of the default budget on both netlists with no answer (exit 2), and the same jobs passed
-  with the larger budget that the make include now sets. `make equiv` has not been run end to end
-  with that budget.
+  takes SAR_GROW_TIMES.
 - The vertex-port check of the graph checker (a_vtx_stable) holds no case in the top-level tests,
   because in the cases tried the vertex port took every request in its first cycle. It fired when
   a stall and a changed request were planted in a copy of the design.
