@@ -1113,23 +1113,10 @@ module tb_uf;
     finish_case("seed, claim and peel", start_errors);
   endtask
 
-  // abort in the middle of traffic, then clear
-  task automatic abort_case();
-    int unsigned start_errors;
+  // abort pulse with the lanes dropped, and the unit idle within its bound
+  task automatic abort_and_idle();
     int unsigned idle_wait;
 
-    start_errors = errors;
-    new_window();
-    set_phase(PHASE_GROW);
-    issue_percent = 90;
-    for (int i = 0; i < 400; i++) begin
-      issue(i % Lanes, UF_UNITE, $urandom_range(999), $urandom_range(999));
-      issue((i + 1) % Lanes, UF_FIND, $urandom_range(999));
-    end
-    late_writes = 0;
-    late_responses = 0;
-    step(150);
-    expect_true(open_count != 0, "abort: no traffic in flight", 0, 0);
     @(posedge clk);
     ctrl.abort <= 1'b1;
     @(posedge clk);
@@ -1144,6 +1131,25 @@ module tb_uf;
     end
     expect_true(idle_wait <= IdleAfterAbort, $sformatf("abort: idle after %0d cycles", idle_wait),
                 0, 0);
+  endtask
+
+  // abort in the middle of traffic, then clear
+  task automatic abort_case();
+    int unsigned start_errors;
+
+    start_errors = errors;
+    new_window();
+    set_phase(PHASE_GROW);
+    issue_percent = 90;
+    for (int i = 0; i < 400; i++) begin
+      issue(i % Lanes, UF_UNITE, $urandom_range(999), $urandom_range(999));
+      issue((i + 1) % Lanes, UF_FIND, $urandom_range(999));
+    end
+    late_writes = 0;
+    late_responses = 0;
+    step(150);
+    expect_true(open_count != 0, "abort: no traffic in flight", 0, 0);
+    abort_and_idle();
     step(20);
     @(posedge clk);
     ctrl.phase <= PHASE_CLEAR;
@@ -1269,26 +1275,12 @@ module tb_uf;
   // once. With quiet set, no request follows for QuietAfterClear cycles, so that a late write is
   // seen at the bank.
   task automatic abort_traffic(int unsigned latest, bit quiet);
-    int unsigned idle_wait;
     int unsigned writes_before_clear;
 
     late_writes = 0;
     late_responses = 0;
     step($urandom_range(latest, 1));
-    @(posedge clk);
-    ctrl.abort <= 1'b1;
-    @(posedge clk);
-    ctrl.abort <= 1'b0;
-    for (int l = 0; l < Lanes; l++) begin
-      drive_valid[l] <= 1'b0;
-    end
-    idle_wait = 0;
-    while (!ctrl.uf_idle) begin
-      @(posedge clk);
-      idle_wait++;
-    end
-    expect_true(idle_wait <= IdleAfterAbort, $sformatf("abort: idle after %0d cycles", idle_wait),
-                0, 0);
+    abort_and_idle();
     ctrl.phase <= PHASE_CLEAR;
     ctrl.clear <= 1'b1;
     @(posedge clk);
