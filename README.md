@@ -59,9 +59,9 @@ points, the formal proofs, the mutants and the design review.
 `make ci` runs every check that CI runs: lint, unit and top-level tests, elaboration, coverage,
 formal proofs and mutants. `make lint test elab` is the shorter loop. `make top-perf` runs the
 2,000-window performance runs (about 19 minutes). The release checks run outside CI:
-`make synth` synthesizes the full design, `make pnr` lays it out at both corners (about 8
+`make synth` synthesizes the full design, `make pnr` lays it out at both corners (7 to 18
 minutes), `make equiv` proves the synthesized and routed netlists equal to the RTL unit by unit
-(about 50 minutes), and `make gate-sim` and `make gate-test` simulate the synthesized netlist.
+(42 to 59 minutes), and `make gate-sim` and `make gate-test` simulate the synthesized netlist.
 Which tool runs each step, and their versions, are in `tools/README.rst`.
 
 ## Release 1.0.3
@@ -82,7 +82,7 @@ and the layout keeps the unit modules and ports, so the routed netlist is proved
 | synthesis, layout estimate | flat, units kept | met | `synth` |
 | layout: routing, DRC, setup and hold at both corners | units kept | met | `pnr` |
 | equivalence, 8 units and the top | units kept, synthesized | proved | `equiv` |
-| equivalence, 8 units and the top | units kept, routed | EQUIV_ROUTED | `equiv` |
+| equivalence, 8 units and the top | units kept, routed | proved | `equiv` |
 | from unknown values, control outputs known after reset, 12 records | units kept, synthesized | passes | `gate-sim` |
 | top-level test against the model, incidence check, backpressure | units kept, synthesized | passes | `gate-test` |
 | gate-level simulation of the routed netlist | routed | not run | none |
@@ -174,7 +174,7 @@ proved.
 | layout: ports with a minimum and a maximum delay | 478 of 478 | all | `pnr` |
 | layout: router DRC, antenna violations, unrouted nets | 0, 0, 0 | 0 | `pnr` |
 | layout: die area, utilization | 129,975 um2, 42.3% | none | `pnr` |
-| equivalence proofs passed, synthesized and routed | 9 of 9, EQUIV_ROUTED_COUNT | all | `equiv` |
+| equivalence proofs passed, synthesized and routed | 9 of 9, 9 of 9 | all | `equiv` |
 | gate-level test at 0.3%: windows checked against the model | 12 of 12 | all | `gate-test` |
 
 ## Known issues
@@ -214,7 +214,7 @@ weakness found by reasoning.
   reads is tied to zero at the top in both designs of the top's proof, which the unit's own proof
   justifies.
 - The proof of `sar_grow` needs its two-step route through a netlist of its own synthesis and
-  takes SAR_GROW_TIMES.
+  takes 14 to 25 minutes for each netlist.
 - The vertex-port check of the graph checker (a_vtx_stable) holds no case in the top-level tests,
   because in the cases tried the vertex port took every request in its first cycle. It fired when
   a stall and a changed request were planted in a copy of the design.
