@@ -10,9 +10,9 @@ and their versions, are in `tools/README.rst`.
 
 `make ci` runs every check in one make, the proofs first, each with a time-out of three times its
 measured time, and sizes the jobs of each list, build and mutant run to a quarter of the cores. A
-mutant's list stops at its first failed case. On a clean clone of commit d95c2cb with an empty
-HOME, `.ci/run` passed 92 checks, with none failed, in 1,792 s on 8 cores, while other simulations
-shared the machine for part of that time. Its processes took 10,088 s of CPU time.
+mutant's list stops at its first failed case. On a clean clone of commit 2bfbf57 with an empty
+HOME, `.ci/run` passed 92 checks, with none failed, in 1,947 s on 8 cores, while an equivalence
+run shared the machine for part of that time. Its processes took 11,511 s of CPU time.
 
 # Sarissa-UFD
 
@@ -86,7 +86,7 @@ and the layout keeps the unit modules and ports, so the routed netlist is proved
 | from unknown values, control outputs known after reset, 12 records | units kept, synthesized | passes | `gate-sim` |
 | top-level test against the model, incidence check, backpressure | units kept, synthesized | passes | `gate-test` |
 | gate-level simulation of the routed netlist | routed | not run | none |
-| lint, elaboration, unit and top-level tests with the checkers bound, coverage, formal proofs, mutants | RTL | CI_RESULT | `ci` |
+| lint, elaboration, unit and top-level tests with the checkers bound, coverage, formal proofs, mutants | RTL | pass in `.ci/run` on a clean clone of commit 2bfbf57 | `ci` |
 | 2,000-window runs at 0.1%, 0.3% and 1%, with the checkers bound | RTL | pass | `top-perf` |
 
 Every figure of this section was measured on the RTL of commit 73fc65c, which later commits keep
