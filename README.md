@@ -531,8 +531,8 @@ weakness found by reasoning.
 - The gate-level tests run six cases of the top-level list, one seed each, and the hand-worked
   records of the gate-level testbench are final windows only.
 - The whole `.ci/run` has not been timed on a machine of 2 cores. The CPU time of its run on commit
-  d95c2cb, 10,088 s, puts such a run at 84 minutes at the least, which is under the 120 minutes
-  that CI allows but not well under it. A run of commit 8e8f6e8 on two cores of this machine, with
+  2bfbf57, 11,511 s with an equivalence run beside it (10,088 s on commit d95c2cb), puts such a run
+  at 96 minutes at the least, which is under the 120 minutes that CI allows but not well under it. A run of commit 8e8f6e8 on two cores of this machine, with
   other work beside it, had passed 87 of the 92 checks, none failed, when it was stopped at
   5,308 s. The mutant runs (about half of the CPU time) and the four Verilator coverage builds are
   the largest parts.
